@@ -1,0 +1,158 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and were given only the requirements and the plan. A second reading of the
+plan against the requirements added DR-13 to DR-17. Each row gives the
+failing case, its severity, the fix or the reason for none, and the test or
+run that covers it. "Not built yet" means the unit that carries the fix is
+not part of this release, so the rule stands in the specification and the
+case stands in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Radius-directed start-up with the phase tracker held at zero never
+       reaches the MSE threshold when the constellation is rotated (15° of
+       static rotation leaves 16-QAM at about -11.5 dB), so the receiver
+       stays in radius-directed mode.
+     - high
+     - The phase tracker runs in both LMS modes, and its angle and
+       integrator carry through every mode switch.
+     - Not built yet. Planned: start-up tests from carrier and NCO phases
+       of 0°, 20°, 45° and random, each reaching decision-directed mode.
+   * - DR-2
+     - The FFE window phase was held apart from the taps it was trained
+       with, so a guard shift followed by a soft reset, a bank swap or a
+       snapshot restore ran taps at the wrong phase, half a symbol off.
+     - high
+     - ``p`` is a field of each tap bank. It is written with a preload,
+       moves only with its own bank, swaps with it, survives a soft reset
+       and is part of the snapshot.
+     - Not built yet. Planned: guard shift then soft reset, guard shift then
+       swap, and snapshot readback against the model.
+   * - DR-3
+     - The guard moved ``p`` the wrong way, so every one of the four
+       (direction, ``p``) cases flagged a slip wrongly or missed one.
+     - high
+     - With ``w'_t = w_{t+s}`` the window phase becomes ``p - s``. A shift
+       with ``s = +1`` at ``p = 0`` skips one symbol, and ``s = -1`` at
+       ``p = 1`` repeats one.
+     - Not built yet. Planned: spike taps in all four cases, LLR stream and
+       slip flag against the model.
+   * - DR-4
+     - With the output buffer full, a slip on a dropped block was reported
+       on the next block emitted, which is eight blocks older than the slip.
+     - high
+     - The discontinuity and slip flags are attached when a block is
+       written into the buffer, so a slip from a dropped block travels on
+       the next block written.
+     - Output buffer testbench, slip during a stall past the buffer depth.
+   * - DR-5
+     - A soft reset cleared an apply tag in flight, so some units took the
+       new settings, others did not, and ``APPLY_BUSY`` never cleared.
+     - high
+     - The apply tag and the pending set are reset only by ``i_rst_n``, and
+       the tag keeps moving through a soft reset.
+     - Register tests, soft reset at several points during an apply.
+   * - DR-6
+     - A soft reset dropped ``TVALID`` in the middle of a handshake, which
+       AXI4-Stream does not allow.
+     - medium
+     - A presented beat is held until it is accepted and the rest of the
+       buffer is flushed. The next block written carries the discontinuity
+       flag.
+     - Output buffer testbench, soft reset with ``TVALID`` high and
+       ``TREADY`` low, under the handshake assertions.
+   * - DR-7
+     - In the low-CSPR build the carrier tracker compared a 280-lane sum
+       with 140 times its estimate and settled at twice the carrier.
+     - high
+     - Every per-block sum in units 2 to 5 is compared with ``RLANES``
+       times its estimate. The RTL takes the lane count of its own input.
+     - Carrier estimate against the model. The low-CSPR accuracy run is not
+       built yet.
+   * - DR-8
+     - At a step of 2^-10 the LMS missed the 30,000-symbol target, k = 6
+       was unstable, and the radius-directed error had about 20 times the
+       decision-directed gain.
+     - high
+     - Normalized gradient, per-format radius-directed constant,
+       ``D_LMS`` of at most 20 blocks, shift-and-add rotation of the
+       decision, and a stability analysis for every k from 6 to 16.
+     - Not built yet. Planned: convergence run from 40 km taps, stability
+       runs at k = 6 and k = 16.
+   * - DR-9
+     - A guard threshold below half a sample shifts back and forth, slipping
+       and discarding gradients at every hold-off.
+     - medium
+     - The threshold is at least 0.75 sample, and a smaller write is stored
+       as 0.75.
+     - Register test of the write clamp. The guard test is not built yet.
+   * - DR-10
+     - The layout exceeds 40,000 cells even at 14 lanes.
+     - medium
+     - The 40,000-cell figure is where reduced sizes or unit-by-unit layout
+       become allowed, not a ceiling. Whole-build layout at 14 lanes, unit
+       by unit from the same configuration as the fallback.
+     - Not run yet (layout).
+   * - DR-11
+     - Simulating the 140-lane top would exceed the CI time aim.
+     - medium
+     - Every event sequence also runs at 14 lanes, the 140-lane runs are
+       shorter, and every suite records its wall time.
+     - Wall times of the test target.
+   * - DR-12
+     - The output buffer takes 2 to 3 cycles through a synchronous RAM, not
+       the 1 cycle budgeted.
+     - low
+     - The budget allows 2 cycles.
+     - Output buffer latency in its own testbench. End-to-end latency not
+       built yet.
+   * - DR-13
+     - At 140 lanes the gradient sums 10 errors, so at k = 6 the delayed
+       loop gain is past the delayed-LMS limit for ``D_LMS`` near 20, while
+       14-lane tests with one error a block pass.
+     - high
+     - See the LMS notes. The gradient gain does not depend on the lane
+       count and the stability analysis covers k = 6 to 16.
+     - Not built yet. Planned: k = 6 and k = 16 stability runs at 140 lanes.
+   * - DR-14
+     - The decision-directed phase detector has a false lock near 28° for
+       well-equalized 16-QAM, where the MSE stays near -11 dB, so the switch
+       to decision-directed mode never happens.
+     - high
+     - In radius-directed mode the phase loop is driven only by corner
+       points, measured against their quadrant's diagonal.
+     - Not built yet. Planned: start-up from a 30° rotation with converged
+       taps.
+   * - DR-15
+     - Normalizing by ``1 - Â²`` reaches zero or goes negative after a
+       0.4 dB power rise with the AGC frozen, and the LMS then destroys good
+       taps.
+     - high
+     - The gradient is normalized by a running average of the measured
+       power of the carrier-free FFE input, clamped to a positive minimum.
+     - Not built yet. Planned: power step with the AGC frozen.
+   * - DR-16
+     - The constellation can lock at any multiple of 90°, which no
+       detector can see, so every Gray label can be wrong with perfect MSE.
+     - high
+     - A shadowed rotation of 0°, 90°, 180° or 270° before the demapper
+       (``DEMAP_CTRL.ROTATION``). Firmware steps it until the FEC frame
+       locks.
+     - Not built yet. Planned: each rotation against the model.
+   * - DR-17
+     - A bank swap back to taps saved before a guard slip repeats or skips a
+       symbol, and neither TUSER flag marks it.
+     - medium
+     - The first block equalized after every bank swap carries the
+       discontinuity flag, and a drop carries it to the next block written.
+     - Not built yet. Planned: swap after a guard slip, checked on TUSER.

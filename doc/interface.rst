@@ -1,0 +1,563 @@
+Bananaquit-KK interface specification
+=====================================
+
+Bananaquit-KK is a fixed-latency pipeline on one clock. Every clock it takes
+one block of ``LANES`` ADC samples and, a fixed number of cycles later, it
+delivers one block of ``SYMBOLS = LANES/2`` symbols of LLRs to the output
+buffer. Nothing inside the pipeline stalls. The only flow control is the
+AXI4-Stream output, where an 8-block buffer absorbs backpressure and drops
+whole blocks once it is full.
+
+This document gives what is seen at the ports and registers of ``bqk_top``.
+The arithmetic inside each unit, the loop delays and the latency of each unit
+are given in the design notes, which are part of the specification.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Meaning
+   * - ``LANES``
+     - multiple of 14 (140 in the product, 14 for layout and most tests)
+     - ADC samples per clock
+   * - ``LOW_CSPR``
+     - 0 or 1
+     - 0 is the 2-sample-per-symbol build, 1 the low-CSPR build with the 2x
+       upsampler
+
+Derived values are ``SYMBOLS = LANES/2``, ``RLANES = LANES`` (2-sps) or
+``2·LANES`` (low-CSPR), ``ERR_SYMBOLS = LANES/14`` and
+``TDATA_W = 8·ceil(SYMBOLS·30/8)``.
+
+Ports
+-----
+
+All inputs are sampled and all outputs change on the rising edge of
+``i_clk``. Multi-lane buses are packed with lane 0 in the least significant
+bits, and lane 0 is the earliest sample of the block in time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, 400 MHz in the product
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low, resets the whole block
+   * - ``i_adc_valid``
+     - in
+     - 1
+     - the block on ``i_adc_data`` is valid; there is no backpressure
+   * - ``i_adc_data``
+     - in
+     - ``LANES·8``
+     - unsigned ADC codes, lane ``l`` in bits ``[8l+7:8l]``
+   * - ``i_psel``
+     - in
+     - 1
+     - APB4 select
+   * - ``i_penable``
+     - in
+     - 1
+     - APB4 enable
+   * - ``i_pwrite``
+     - in
+     - 1
+     - APB4 write
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address; bits 1:0 are ignored
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data, zero on an error and on writes
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``o_tvalid``
+     - out
+     - 1
+     - AXI4-Stream valid
+   * - ``i_tready``
+     - in
+     - 1
+     - AXI4-Stream ready
+   * - ``o_tdata``
+     - out
+     - ``TDATA_W``
+     - one block of LLRs per beat
+   * - ``o_tkeep``
+     - out
+     - ``TDATA_W/8``
+     - bytes of ``o_tdata`` that hold LLR bits
+   * - ``o_tlast``
+     - out
+     - 1
+     - high on every beat
+   * - ``o_tuser``
+     - out
+     - 2
+     - bit 0 discontinuity, bit 1 slip
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt, level, high while any enabled status bit is set
+
+ADC input
+~~~~~~~~~
+
+A block is accepted at every rising edge where ``i_adc_valid`` is high,
+``i_rst_n`` is high and ``CTRL.SOFT_RST`` is clear. Blocks offered during
+either reset are ignored. A cycle without ``i_adc_valid``, after at least one
+block was accepted since the last reset, is a gap. Each gap (one or more
+consecutive cycles without valid) counts once in ``LOST_VALID_COUNT`` and sets
+``IRQ_STATUS.LOST_VALID``.
+
+The pipeline never marks a block valid if its computation reaches into a
+sample from before a reset or a gap. Such blocks are dropped inside the
+pipeline, and every block that is delivered has the same latency.
+
+APB
+~~~
+
+The APB4 slave has no wait states once it is out of reset. ``o_pready`` is
+low while ``i_rst_n`` is low and in the first cycle after it rises, and high
+from then on, so a transfer whose access phase starts in the first cycle
+after reset takes one wait state and completes. A soft reset does not affect
+the APB port.
+
+A write honours ``i_pstrb`` byte by byte on every register that can be
+written. A write to a read-only register, or a read or write of an address
+that is not in the register map, completes with ``o_pslverr`` high, leaves
+every register unchanged and returns zero read data. A write to a register
+field marked reserved is ignored and the field reads as zero.
+
+AXI4-Stream output
+~~~~~~~~~~~~~~~~~~
+
+One beat carries one whole block of ``SYMBOLS`` symbols. ``o_tlast`` is high
+on every beat. The beat stays on the port, unchanged, from the cycle
+``o_tvalid`` rises until the cycle ``i_tready`` is high. The packing depends on
+the QAM order that the block was demapped with:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Bits per symbol
+     - Symbol ``j``
+     - LLR ``b`` of symbol ``j``
+   * - 16-QAM
+     - 20
+     - ``o_tdata[20j+19:20j]``
+     - ``o_tdata[20j+5b+4:20j+5b]``, ``b`` = 0..3
+   * - 64-QAM
+     - 30
+     - ``o_tdata[30j+29:30j]``
+     - ``o_tdata[30j+5b+4:30j+5b]``, ``b`` = 0..5
+
+Symbol 0 is the earliest in time. LLR ``b`` belongs to label bit ``b`` of
+the Gray mapping in the design notes. Bits above the last LLR are zero, and
+``o_tkeep`` is high for every byte that holds at least one LLR bit
+(``ceil(20·SYMBOLS/8)`` bytes for 16-QAM, ``ceil(30·SYMBOLS/8)`` for
+64-QAM).
+
+``o_tuser`` carries two flags, attached to a block when the block is written
+into the output buffer:
+
+* Discontinuity (bit 0) is set on the first block written after
+  ``i_rst_n``, after a soft reset, after a block that was invalid inside the
+  pipeline (for example because of a gap), after a dropped block, and on the
+  first block equalized after an FFE bank swap.
+* Slip (bit 1) is set on the block at which the tap guard slipped the symbol
+  stream, or, when that block was dropped, on the next block written into the
+  buffer. A slip is therefore never reported on a block older than the slip.
+
+The buffer holds 8 blocks. A block that arrives while the buffer is full is
+dropped whole, counted in ``DROP_COUNT`` and sets ``IRQ_STATUS.DROP``, and the
+next block written carries the discontinuity bit. With ``i_tready`` held high
+the latency from the ADC port to ``o_tdata`` is a fixed number of cycles,
+given in the design notes.
+
+Interrupt
+~~~~~~~~~
+
+``o_irq`` is registered and is high while ``IRQ_STATUS & IRQ_ENABLE`` is not
+zero.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``i_rst_n`` low
+     - ``CTRL.SOFT_RST`` set
+   * - registers, shadows, counters, interrupt status
+     - reset values
+     - kept
+   * - apply tag and pending settings
+     - cleared, pending set to the reset values
+     - kept, a tag in flight keeps moving and completes
+   * - pipeline block-valid bits
+     - cleared
+     - cleared and held clear
+   * - AGC gain, carrier estimate, NCO phase, phase tracker, running MSE
+     - initial values
+     - initial values
+   * - LMS engine (mode, gradients in flight, guard hold-off)
+     - radius-directed, empty
+     - radius-directed, empty
+   * - both tap banks with their window phases, active bank
+     - centre spike, ``p = 0``, bank 0
+     - kept
+   * - tap snapshot
+     - cleared
+     - kept
+   * - output buffer
+     - empty, ``o_tvalid`` low in the same cycle
+     - a beat already presented stays until accepted, the rest is flushed
+
+``i_rst_n`` is sampled on the clock. While it is low the APB port completes no
+transfer and ``o_tvalid`` is low. The AXI4-Stream sink shares ``i_rst_n``.
+
+``CTRL.SOFT_RST`` is a level. The datapath is held in soft reset from the
+cycle after the write that sets it until the cycle after the write that
+clears it. During a soft reset the ADC input is ignored, no block is written
+into the output buffer, and no gap is counted. The first block written after
+it carries the discontinuity bit.
+
+Initial values of the trackers are given in the design notes. Datapath
+registers other than valid bits are not reset, so a simulation from a random
+initial state must give the same output blocks as one from zero.
+
+Settings and the apply tag
+--------------------------
+
+Every datapath setting is held in a shadow register. A write changes only the
+shadow, and a read returns the shadow. Writing 1 to ``CMD.APPLY`` copies
+every shadow into the pending set in the cycle of the write, sets
+``STATUS.APPLY_BUSY``, and attaches the apply tag to the ADC block slot
+sampled at the next rising edge (the tagged block, valid or not). The tag
+moves down the pipeline with its block slot. Each unit loads its settings
+from the pending set when the tag reaches it, so every unit uses the old
+settings for every block before the tagged block and the new settings from
+the tagged block on. Tracker settings (loop shifts, freeze, override) take
+effect in the update made from the tagged block. ``STATUS.APPLY_BUSY`` clears
+in the cycle after the tag leaves the last unit of the pipeline. The number of
+cycles from the APPLY write to the clearing of ``APPLY_BUSY`` is fixed and is
+given in the design notes.
+
+When requests meet on one register or resource the outcome is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``CMD.APPLY`` while ``APPLY_BUSY`` is set
+     - ignored, the pending set is unchanged, ``IRQ_STATUS.APPLY_IGNORED``
+       is set
+   * - shadow write while ``APPLY_BUSY`` is set, or in the cycle the tag is
+     - only the shadow changes, the pending set keeps the values copied at
+       the APPLY
+   * - ``CMD.APPLY`` during a soft reset
+     - accepted as normal, the tag moves and every unit loads its settings
+   * - ``CMD.APPLY`` and ``CTRL.SOFT_RST`` change in one transfer
+     - cannot happen, they are separate registers
+   * - ``i_rst_n`` during an apply
+     - the tag and pending set are cleared, ``APPLY_BUSY`` clears
+   * - ``CMD.CLEAR_COUNTERS`` in the cycle a counter increments
+     - the counter is loaded with that cycle's increment, so no event is lost
+   * - counter at its maximum
+     - it stays at ``2^32 - 1``
+   * - W1C write to ``IRQ_STATUS`` in the cycle a source sets the same bit
+     - the bit stays set
+   * - ``CMD.SNAPSHOT`` while ``SNAP_BUSY`` is set
+     - ignored
+   * - snapshot at a block boundary where a bank swap or a guard shift happens
+     - the snapshot shows the bank that is active after the boundary, with
+       its taps and ``p`` after the swap or shift, see Tap bank access
+   * - tap write to the active bank, or any tap write while ``APPLY_BUSY`` is
+       set
+     - refused with ``o_pslverr``, no tap changes
+   * - forced mode (``LMS_CTRL.FORCE_MODE`` 1 or 2) against an automatic
+       switch
+     - the forced mode wins, the automatic switch is suppressed and not
+       counted; on return to automatic, the mode stays as it is and the
+       automatic rule resumes from the next block
+   * - ``GUARD_CTRL.THRESH`` written below 48 (0.75 sample)
+     - stored as 48
+   * - ``GUARD_CTRL.HOLDOFF`` written below ``D_LMS``
+     - stored as ``D_LMS``
+   * - ``LMS_CTRL.STEP_K`` written outside 6 to 16
+     - stored clamped to 6 or 16
+   * - ``LOG_FLOOR`` written as 0
+     - stored as 1
+
+Register map
+------------
+
+Addresses are byte offsets. Access types: RO read-only, RW read-write (takes
+effect at once), SH shadowed read-write (takes effect at the tagged block),
+WO write-only (reads zero), W1C write one to clear. All fields not listed are
+reserved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x42514B10
+     - [31:0] identification
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [15:0] ``LANES``, [16] ``LOW_CSPR``
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``SOFT_RST``
+   * - 0x00C
+     - ``CMD``
+     - WO
+     - 0
+     - [0] ``APPLY``, [1] ``SNAPSHOT``, [2] ``CLEAR_COUNTERS``
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``APPLY_BUSY``, [1] ``SNAP_BUSY``, [2] ``DD_MODE``,
+       [3] ``SOFT_RST``, [4] ``ACTIVE_BANK``
+   * - 0x014
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``LOST_VALID``, [1] ``DROP``, [2] ``SLIP``, [3] ``SNAP_DONE``,
+       [4] ``TAP_SAT``, [5] ``MODE_CHANGE``, [6] ``APPLY_IGNORED``
+   * - 0x018
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [6:0] one enable per ``IRQ_STATUS`` bit
+   * - 0x100
+     - ``AGC_CTRL``
+     - SH
+     - 0x80
+     - [0] ``FREEZE``, [1] ``OVERRIDE``, [7:4] ``LOOP_SHIFT``
+   * - 0x104
+     - ``AGC_GAIN_SET``
+     - SH
+     - 0x100
+     - [11:0] gain used while ``OVERRIDE`` is set, unsigned 4.8
+   * - 0x108
+     - ``DARK_LEVEL``
+     - SH
+     - 0
+     - [7:0] code subtracted from every ADC sample
+   * - 0x10C
+     - ``LOG_FLOOR``
+     - SH
+     - 1
+     - [11:0] intensity floor, 1 to 2047
+   * - 0x110
+     - ``CARRIER_CTRL``
+     - SH
+     - 0x60
+     - [0] ``FREEZE``, [1] ``OVERRIDE``, [7:4] ``LOOP_SHIFT``
+   * - 0x114
+     - ``CARRIER_SET``
+     - SH
+     - 0
+     - [9:0] carrier level used while ``OVERRIDE`` is set, signed 3.7
+   * - 0x118
+     - ``NCO_FREQ``
+     - SH
+     - 0
+     - [31:0] frequency word ``F``, turns per sample times ``2^32``
+   * - 0x120
+     - ``FFE_CTRL``
+     - SH
+     - 0
+     - [0] ``BANK_SEL``, the active tap bank
+   * - 0x130
+     - ``LMS_CTRL``
+     - SH
+     - 0x0A
+     - [4:0] ``STEP_K`` (6 to 16), [8] ``FREEZE``, [10:9] ``FORCE_MODE``
+       (0 automatic, 1 radius-directed, 2 decision-directed, 3 automatic),
+       [12] ``GUARD_EN``, [20:16] ``LEAK_SHIFT`` (0 is off)
+   * - 0x134
+     - ``LMS_MSE_ENTER``
+     - SH
+     - 0x0800
+     - [15:0] running MSE below which the LMS enters decision-directed mode
+   * - 0x138
+     - ``LMS_MSE_EXIT``
+     - SH
+     - 0x1000
+     - [15:0] running MSE above which it returns to radius-directed mode
+   * - 0x13C
+     - ``GUARD_CTRL``
+     - SH
+     - 0x200040
+     - [7:0] ``THRESH``, centre-of-mass threshold in samples, unsigned 2.6,
+       at least 48; [23:16] ``HOLDOFF`` in blocks, at least ``D_LMS``
+   * - 0x140
+     - ``CPR_CTRL``
+     - SH
+     - 0x0A04
+     - [3:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``
+   * - 0x144
+     - ``DEMAP_CTRL``
+     - SH
+     - 0
+     - [0] ``QAM64``, [9:8] ``ROTATION`` (turns of 90 degrees applied
+       before the demapper)
+   * - 0x148
+     - ``MSE_CTRL``
+     - SH
+     - 6
+     - [3:0] ``AVG_SHIFT``, time constant ``2^AVG_SHIFT`` blocks
+   * - 0x200
+     - ``TAP_INDEX``
+     - RW
+     - 0
+     - [4:0] ``INDEX`` (0 to 24 a tap, 25 the window phase), [8] ``BANK``
+   * - 0x204
+     - ``TAP_WDATA``
+     - WO
+     - 0
+     - [15:0] I, [31:16] Q, signed 1.14; for ``INDEX`` 25, [0] is ``p``.
+       The write loads the tap
+   * - 0x210
+     - ``SNAP_INDEX``
+     - RW
+     - 0
+     - [4:0] index into the snapshot, as ``TAP_INDEX``
+   * - 0x214
+     - ``SNAP_DATA``
+     - RO
+     - 0
+     - snapshot entry ``SNAP_INDEX`` in the ``TAP_WDATA`` format
+   * - 0x300
+     - ``CLIP_COUNT``
+     - RO
+     - 0
+     - samples at an ADC rail or saturated by the gain
+   * - 0x304
+     - ``FLOOR_COUNT``
+     - RO
+     - 0
+     - samples clamped at the log floor
+   * - 0x308
+     - ``LOST_VALID_COUNT``
+     - RO
+     - 0
+     - gaps in ``i_adc_valid``
+   * - 0x30C
+     - ``DROP_COUNT``
+     - RO
+     - 0
+     - blocks dropped at the full output buffer
+   * - 0x310
+     - ``SLIP_COUNT``
+     - RO
+     - 0
+     - symbol slips made by the tap guard
+   * - 0x314
+     - ``MODE_CHANGE_COUNT``
+     - RO
+     - 0
+     - LMS mode changes, automatic and forced
+   * - 0x380
+     - ``AGC_GAIN``
+     - RO
+     - 0x100
+     - [11:0] gain in use, unsigned 4.8
+   * - 0x384
+     - ``CARRIER_EST``
+     - RO
+     - 0
+     - [9:0] carrier level in use, signed 3.7
+   * - 0x388
+     - ``MSE``
+     - RO
+     - 0xFFFF
+     - [15:0] running MSE
+   * - 0x38C
+     - ``SNR_DB``
+     - RO
+     - 0
+     - [15:0] SNR estimate in dB, signed 8.8
+   * - 0x390
+     - ``CPR_PHASE``
+     - RO
+     - 0
+     - [11:0] phase tracker angle, fraction of a turn
+
+Counters count only events of accepted, valid blocks, saturate at
+``2^32 - 1``, and are cleared together by ``CMD.CLEAR_COUNTERS``. The
+monitors at 0x380 and above are updated once per valid block.
+
+Tap bank access
+~~~~~~~~~~~~~~~
+
+The FFE has two tap banks, each of 25 complex taps and the window phase ``p``
+that the taps were trained with. ``FFE_CTRL.BANK_SEL`` chooses the active
+bank, which the FFE and the LMS engine use. Firmware writes the inactive bank:
+set ``TAP_INDEX`` and write ``TAP_WDATA``. The tap accumulator is loaded with
+the 16-bit value in its most significant bits and zero below. The new active
+bank is used from the tagged block of the apply that changes ``BANK_SEL``,
+with the taps and ``p`` it holds at that block, and it adapts from there.
+
+``CMD.SNAPSHOT`` sets ``SNAP_BUSY``. At the next block boundary the active
+bank's taps (the 16 most significant bits of each accumulator) and ``p`` are
+copied into the snapshot, ``SNAP_BUSY`` clears and ``IRQ_STATUS.SNAP_DONE``
+is set. The snapshot is read through ``SNAP_INDEX`` and ``SNAP_DATA`` and
+stays until the next snapshot or ``i_rst_n``.
+
+Not yet built
+-------------
+
+The low-CSPR build (``LOW_CSPR = 1``) and the units behind the field
+synthesis are specified here but are not part of this release. See the
+README's known-issues list.
