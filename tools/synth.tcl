@@ -1,0 +1,66 @@
+# SETTINGS
+# Make passes every setting in the environment. The first Liberty file sets
+# the time unit, so the flip-flop library must not be listed first if it
+# differs in unit from the rest.
+set top $::env(SYNTH_TOP)
+set parameters $::env(SYNTH_PARAMETERS)
+set file_list $::env(SYNTH_FILE_LIST)
+set sdc_file $::env(SYNTH_SDC)
+set out_dir $::env(SYNTH_OUT)
+set threads $::env(SYNTH_THREADS)
+set lib_files $::env(SYNTH_LIBS)
+set dont_use $::env(SYNTH_DONT_USE)
+
+# LIBRARIES
+foreach lib $lib_files {
+  read_liberty $lib
+}
+if {$dont_use ne ""} {
+  set_dont_use $dont_use
+}
+
+# SOURCES
+set sources {}
+set list_handle [open $file_list r]
+foreach line [split [read $list_handle] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  lappend sources $line
+}
+close $list_handle
+
+set read_options [list -top $top]
+foreach assignment $parameters {
+  lappend read_options -parameter $assignment
+}
+read_rtl {*}$read_options {*}$sources
+
+# RULES AND CONSTRAINTS
+set_design_rules -same_polarity
+set_reset_inputs i_rst_n
+set_thread_count $threads
+read_sdc $sdc_file
+
+synthesize
+
+# REPORTS
+file mkdir $out_dir
+report_results > $out_dir/results.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_checks -path_count 20 -as_given > $out_dir/timing.txt
+report_wns -as_given > $out_dir/wns.txt
+report_cell_usage > $out_dir/cells.txt
+write_netlist $out_dir/$top.v
+
+# TIMING RESULT
+set slack [worst_slack -as_given]
+set summary [open $out_dir/summary.txt w]
+puts $summary "top $top, parameters $parameters"
+puts $summary "worst setup slack [format %.1f $slack] (library time unit)"
+close $summary
+if {$slack < 0} {
+  puts "error: the clock is missed, worst setup slack $slack"
+  exit 1
+}

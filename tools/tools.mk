@@ -1,0 +1,29 @@
+# SIMULATOR
+# The cocotb library is looked up only when a simulation target runs.
+SIM_COCOTB_LIB = $(shell $(PYTHON) -m cocotb_tools.config --lib-name-path vpi icarus)
+SIM_COCOTB_CMD = poppy sim --timescale 1ns/1ps -vpi $(SIM_COCOTB_LIB) -f {file_list} --top {toplevel} {parameters} --seed {seed} --two-state=random:{seed} --two-state-module {toplevel}
+SIM_PARAMETER = -G{name}={value}
+SIM_ERROR_REGEX = ^(ERROR|FATAL): 
+SIM_ERROR_TIME_REGEX = ^\s+Time: ([0-9]+)
+SIM_TIME_UNITS_PER_NS = 1000
+
+SIM_ENV = SIM_COCOTB_CMD='$(SIM_COCOTB_CMD)' \
+	SIM_PARAMETER='$(SIM_PARAMETER)' \
+	SIM_ERROR_REGEX='$(SIM_ERROR_REGEX)' \
+	SIM_ERROR_TIME_REGEX='$(SIM_ERROR_TIME_REGEX)' \
+	SIM_TIME_UNITS_PER_NS='$(SIM_TIME_UNITS_PER_NS)'
+
+# ELABORATION CHECK
+# $(call ELAB_RUN,top,NAME=VALUE ...,file list)
+ELAB_BLACKBOX ?=
+ELAB_RUN = gatesyn lint --top $(1) --rules chip --no-latches \
+	$(addprefix --blackbox ,$(ELAB_BLACKBOX)) $(addprefix -G,$(2)) -f $(3)
+
+# SYNTHESIS
+SYNTH_RUN = gatesyn $(TOOLS_DIR)/synth.tcl
+
+# LAYOUT
+LAYOUT_EXE = $(shell command -v laypnr)
+
+# TOOL CHECK
+TOOL_COMMANDS = poppy gatesyn laypnr eqcheck
