@@ -1,0 +1,151 @@
+#!/usr/bin/env python3
+import argparse
+import csv
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+TABLE = HERE / "mutants.tsv"
+RUNNER = ROOT / "dv" / "run_suites.py"
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "suite", "kind", "status"]
+
+
+def read_rows():
+    rows = []
+    for number, line in enumerate(TABLE.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(COLUMNS):
+            raise ValueError(f"{TABLE.name}:{number}: {len(fields)} fields, {len(COLUMNS)} expected")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def run_one(row, options):
+    """Return (outcome, detail) for one mutant."""
+    work = options.build / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    rtl_copy = work / "rtl"
+    shutil.copytree(ROOT / "rtl", rtl_copy)
+
+    # APPLY
+    relative = Path(row["file"])
+    if relative.parts[0] != "rtl":
+        return "bad row", f"{row['file']} is not under rtl/"
+    target = rtl_copy.joinpath(*relative.parts[1:])
+    if not target.is_file():
+        return "line gone", f"{row['file']} is missing"
+    lines = target.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone", f"{row['file']}:{row['line']} no longer holds the old text"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    target.write_text("\n".join(lines))
+
+    # RUN
+    summary = work / "summary.tsv"
+    command = [
+        sys.executable,
+        str(RUNNER),
+        "--only",
+        row["suite"],
+        "--rtl-dir",
+        str(rtl_copy),
+        "--build",
+        str(work / "test"),
+        "--summary",
+        str(summary),
+        "--no-known-failing",
+        "--timeout",
+        str(options.timeout),
+        "--quiet",
+        "-j",
+        "1",
+    ]
+    with open(work / "runner.log", "w") as log:
+        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=os.environ)
+    if not summary.is_file():
+        return "runner error", f"see {work / 'runner.log'}"
+    with open(summary) as handle:
+        result = next(csv.DictReader(handle, delimiter="\t"))
+    status = result["status"]
+    if status == "fail":
+        return "killed", f"{result['failures']} of {result['tests']} tests failed"
+    if status == "pass":
+        return "survived", f"{result['tests']} tests passed"
+    return status, f"see {work / 'test'}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run every mutant of the table.")
+    parser.add_argument("--build", type=Path, default=ROOT / "build/mutants")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=float, default=900.0)
+    parser.add_argument("--only", default=os.environ.get("MUTANTS", ""), help="comma-separated ids")
+    options = parser.parse_args()
+    options.build = options.build.resolve()
+
+    try:
+        rows = read_rows()
+    except (OSError, ValueError) as error:
+        print(f"error: {error}")
+        return 2
+    if options.only:
+        wanted = {item.strip() for item in options.only.split(",")}
+        unknown = wanted - {row["id"] for row in rows}
+        if unknown:
+            print("error: no mutant " + ", ".join(sorted(unknown)))
+            return 2
+        rows = [row for row in rows if row["id"] in wanted]
+    bad_status = [
+        row["id"]
+        for row in rows
+        if row["status"] != "active" and not (
+            row["status"].startswith("waived:") and row["status"][7:].strip()
+        )
+    ]
+    if bad_status:
+        print("error: status must be 'active' or 'waived: REASON': " + ", ".join(bad_status))
+        return 2
+    waived_rows = [row["id"] for row in rows if row["status"].startswith("waived")]
+    if len(waived_rows) > 2:
+        print("error: more than two mutants are waived: " + ", ".join(waived_rows))
+        return 1
+    if not rows:
+        print(f"no mutants in {TABLE.name}, so none were run")
+        return 0
+
+    options.build.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, options), rows))
+
+    # REPORT
+    failed = []
+    lines = ["id\tunit\tkind\tsuite\toutcome\tdetail"]
+    for row, (outcome, detail) in zip(rows, outcomes):
+        waived = row["status"].startswith("waived")
+        if outcome == "survived" and waived:
+            outcome = "survived, waived"
+        elif outcome != "killed":
+            failed.append(row["id"])
+        lines.append("\t".join([row["id"], row["unit"], row["kind"], row["suite"], outcome, detail]))
+    (options.build / "summary.tsv").write_text("\n".join(lines) + "\n")
+    for line in lines:
+        print(line)
+    killed = sum(1 for outcome, _ in outcomes if outcome == "killed")
+    print(f"{killed} of {len(rows)} mutants killed")
+    if failed:
+        print("FAILED: " + ", ".join(failed))
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1 @@
+// No slang warning is waived.

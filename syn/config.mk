@@ -1,0 +1,27 @@
+BQK_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BQK_LANES ?= 14
+
+export DESIGN_NAME = bqk_top
+export DESIGN_NICKNAME = bqk_lanes$(BQK_LANES)
+export PLATFORM = asap7
+
+export VERILOG_FILES = $(addprefix $(BQK_ROOT)/,$(shell grep -v -e '^[[:space:]]*//' -e '^[[:space:]]*$$' $(BQK_ROOT)/rtl/bqk_2sps.f))
+export VERILOG_TOP_PARAMS = LANES $(BQK_LANES)
+export SDC_FILE = $(BQK_ROOT)/syn/bqk.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+export ADDITIONAL_LEFS ?=
+export ADDITIONAL_LIBS ?=
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100
