@@ -1,0 +1,165 @@
+// Slow AGC loop that settles the mean intensity at IREF.
+module bqk_agc
+  import bqk_pkg::*;
+#(
+    parameter int unsigned LANES = 140
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_soft_rst,
+    input  logic                         i_valid,
+    input  logic                         i_apply,
+    input  logic [ LANES-1:0][INT_W-1:0] i_int,
+    input  logic [       3:0]            i_loop_shift,
+    input  logic                         i_freeze,
+    input  logic                         i_override,
+    input  logic [GAIN_W-1:0]            i_gain_set,
+    output logic [GAIN_W-1:0]            o_gain
+);
+
+  localparam int unsigned GROUP = 14;
+  localparam int unsigned GROUPS = LANES / GROUP;
+  localparam int unsigned PART_W = INT_W + $clog2(GROUP);
+  localparam int unsigned SUM_W = INT_W + $clog2(LANES) + 1;
+  localparam int unsigned ERR_W = SUM_W + 1;
+  localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned EXTRA_FRAC = 8;
+  localparam int unsigned ACC_W = GAIN_W + EXTRA_FRAC;
+  localparam int unsigned NEXT_W = (ACC_W > ERR_W + 1 ? ACC_W : ERR_W + 1) + 1;
+  localparam logic signed [ERR_W-1:0] TARGET = ERR_W'(IREF * LANES);
+  localparam logic [ACC_W-1:0] ACC_INIT = ACC_W'(1 << (GAIN_FRAC + EXTRA_FRAC));
+  localparam logic signed [NEXT_W-1:0] ACC_MAX = NEXT_W'((1 << ACC_W) - 1);
+  localparam logic [SHIFT_W-1:0] SHIFT_RESET = 4'd8;
+  localparam logic [GAIN_W-1:0] GAIN_SET_RESET = GAIN_W'(1 << GAIN_FRAC);
+
+  // PARTIAL SUMS
+  logic [GROUPS-1:0][PART_W-1:0] part_r;
+  logic                          valid_part_r;
+  logic                          apply_part_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int group = 0; group < GROUPS; group++) begin
+      logic signed [PART_W-1:0] part;
+      part = '0;
+      for (int lane = 0; lane < GROUP; lane++) begin
+        part = part + PART_W'($signed(i_int[group*GROUP+lane]));
+      end
+      part_r[group] <= part;
+    end
+  end
+
+  // BLOCK ERROR
+  logic signed [  SUM_W-1:0] block_sum;
+  logic signed [  ERR_W-1:0] error_r;
+  logic                      valid_error_r;
+  logic                      apply_error_r;
+  logic        [SHIFT_W-1:0] loop_shift_r;
+
+  always_comb begin
+    block_sum = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      block_sum = block_sum + SUM_W'($signed(part_r[group]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    error_r <= TARGET - ERR_W'(block_sum);
+  end
+
+  // loop shift for the tagged slot entering the error stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loop_shift_r <= SHIFT_RESET;
+    end else if (apply_part_r) begin
+      loop_shift_r <= i_loop_shift;
+    end
+  end
+
+  // ROUNDED STEP
+  logic signed [   ERR_W:0] round_add;
+  logic signed [   ERR_W:0] step;
+  logic signed [   ERR_W:0] step_r;
+  logic                     valid_step_r;
+  logic                     freeze_r;
+  logic                     override_r;
+  logic        [GAIN_W-1:0] gain_set_r;
+
+  always_comb begin
+    round_add = (loop_shift_r == '0) ? '0 : (ERR_W + 1)'(1) <<< (loop_shift_r - 1'b1);
+    step = ((ERR_W + 1)'(error_r) + round_add) >>> loop_shift_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    step_r <= step;
+  end
+
+  // update settings for the tagged slot entering the step stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freeze_r   <= 1'b0;
+      override_r <= 1'b0;
+      gain_set_r <= GAIN_SET_RESET;
+    end else if (apply_error_r) begin
+      freeze_r   <= i_freeze;
+      override_r <= i_override;
+      gain_set_r <= i_gain_set;
+    end
+  end
+
+  // ACCUMULATOR
+  logic        [ ACC_W-1:0] acc_r;
+  logic signed [NEXT_W-1:0] acc_sum;
+
+  assign acc_sum = NEXT_W'($signed({1'b0, acc_r})) + NEXT_W'(step_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      acc_r <= ACC_INIT;
+    end else if (override_r) begin
+      acc_r <= {gain_set_r, EXTRA_FRAC'(0)};
+    end else if (valid_step_r && !freeze_r) begin
+      if (acc_sum < 0) begin
+        acc_r <= '0;
+      end else if (acc_sum > ACC_MAX) begin
+        acc_r <= '1;
+      end else begin
+        acc_r <= ACC_W'(acc_sum);
+      end
+    end
+  end
+
+  assign o_gain = acc_r[ACC_W-1-:GAIN_W];
+
+  // VALID AND TAG
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_part_r  <= 1'b0;
+      valid_error_r <= 1'b0;
+      valid_step_r  <= 1'b0;
+      apply_part_r  <= 1'b0;
+      apply_error_r <= 1'b0;
+    end else begin
+      valid_part_r  <= i_valid & ~i_soft_rst;
+      valid_error_r <= valid_part_r & ~i_soft_rst;
+      valid_step_r  <= valid_error_r & ~i_soft_rst;
+      apply_part_r  <= i_apply;
+      apply_error_r <= apply_part_r;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) i_soft_rst |=> acc_r == ACC_INIT)
+  else $error("gain not restored by soft reset");
+
+  assert property (@(posedge i_clk) !i_rst_n |=> acc_r == ACC_INIT && !valid_step_r)
+  else $error("gain loop not reset");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      !override_r && (!valid_step_r || freeze_r) |=> $stable(
+      acc_r
+  ))
+  else $error("gain moved without a valid update");
+`endif
+
+endmodule
