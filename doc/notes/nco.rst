@@ -1,0 +1,85 @@
+NCO mixer
+=========
+
+The NCO (``bqk_nco``) shifts the field to baseband by the programmed
+frequency ``F`` (turns per sample times 2^32). It keeps one 32-bit block
+phase ``θ``. Lane ``l`` of a block uses ``θ + l·F``, where every ``l·F`` is a
+constant shift-and-add of ``F``, and ``θ`` advances by ``LANES·F`` in every
+block slot. The rotation by ``e^(-j2π·phase)`` uses three real multiplies
+per lane.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_valid``, ``i_apply``
+     - in
+     - 1
+     - block valid and tag
+   * - ``i_i``, ``i_q``
+     - in
+     - ``LANES·10``
+     - field without carrier, signed 3.7
+   * - ``i_cfg``
+     - in
+     - ``nco_cfg_t``
+     - pending settings (``freq``, 32 bits)
+   * - ``o_valid``, ``o_apply``
+     - out
+     - 1
+     - block valid and tag of the block on ``o_i``
+   * - ``o_i``, ``o_q``
+     - out
+     - ``LANES·10``
+     - baseband, signed 3.7
+
+The latency is 8 cycles: the lane products, the lane phase, three stages of
+``bqk_sincos``, the pre-adds, the three products and the final sums with
+rounding.
+
+Phase
+-----
+
+All phase arithmetic is modulo 2^32. For the block slot at the input in
+cycle ``t``:
+
+* ``F(t)`` is the pending ``freq`` if the slot carries the tag, and else
+  ``F(t-1)``. ``F`` resets to 0 with ``i_rst_n``, and ``F(t) = 0`` in every
+  cycle where ``i_rst_n`` is low.
+* ``θ(t) = 0`` if ``i_rst_n`` is low or ``i_soft_rst`` is high in cycle
+  ``t``, and else ``θ(t) = θ(t-1) + LANES·F(t-1)``.
+* Lane ``l`` uses ``φ_l = θ(t) + l·F(t)`` and the rounded phase ``p_l =
+  floor((φ_l + 2^17) / 2^18) mod 2^14``.
+
+``θ`` advances in every slot, valid or not, so the phase follows time through
+a gap. A new ``F`` applies to every lane of the tagged slot, and the phase
+step from lane ``LANES-1`` of the slot before to lane 0 of the tagged slot is
+the old ``F``, so the phase is continuous.
+
+Rotation
+--------
+
+``bqk_sincos`` runs with ``PHASE_W = 14`` and ``OUT_W = 14`` (1.0 = 4096, see
+the field synthesis notes for the exact table arithmetic) and gives ``c =
+cos(2π p_l / 2^14)`` and ``s = sin(2π p_l / 2^14)``. With ``a = i_i`` and
+``b = i_q``:
+
+#. ``k1 = c·(a + b)``, ``k2 = a·(-s - c)``, ``k3 = b·(c - s)``, exact, in
+   units of 2^-19.
+#. ``o_i = min(max(floor((k1 - k3 + 2^11) / 2^12), -512), 511)``.
+#. ``o_q = min(max(floor((k1 + k2 + 2^11) / 2^12), -512), 511)``.
+
+The sums are exact, so ``k1 - k3 = a·c + b·s`` and ``k1 + k2 = b·c - a·s``,
+which is ``(a + jb)·e^(-j2πp/2^14)``.
+
+Settings
+--------
+
+``freq`` resets to 0 with ``i_rst_n`` and is kept through a soft reset. The
+tagged slot is the first to use the new value.

@@ -1,0 +1,200 @@
+// Carrier level tracking and removal from the real part of the field.
+module bqk_carrier
+  import bqk_pkg::*;
+#(
+    parameter int unsigned LANES = 140
+) (
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_soft_rst,
+    input  logic                                    i_valid,
+    input  logic                                    i_apply,
+    input  logic         [  LANES-1:0][FIELD_W-1:0] i_i,
+    input  logic         [  LANES-1:0][FIELD_W-1:0] i_q,
+    input  carrier_cfg_t                            i_cfg,
+    output logic                                    o_valid,
+    output logic                                    o_apply,
+    output logic         [  LANES-1:0][FIELD_W-1:0] o_i,
+    output logic         [  LANES-1:0][FIELD_W-1:0] o_q,
+    output logic         [FIELD_W-1:0]              o_level
+);
+
+  localparam int unsigned GROUP = 14;
+  localparam int unsigned GROUPS = LANES / GROUP;
+  localparam int unsigned PART_W = FIELD_W + $clog2(GROUP);
+  localparam int unsigned SUM_W = FIELD_W + $clog2(LANES) + 1;
+  localparam int unsigned ERR_W = SUM_W + 1;
+  localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned EXTRA_FRAC = 8;
+  localparam int unsigned ACC_W = FIELD_W + EXTRA_FRAC;
+  localparam int unsigned NEXT_W = (ACC_W > ERR_W + 1 ? ACC_W : ERR_W + 1) + 1;
+  localparam int unsigned DIFF_W = FIELD_W + 1;
+  localparam logic signed [NEXT_W-1:0] ACC_MAX = NEXT_W'((1 << (ACC_W - 1)) - 1);
+  localparam logic signed [NEXT_W-1:0] ACC_MIN = -NEXT_W'(1 << (ACC_W - 1));
+  localparam logic signed [DIFF_W-1:0] OUT_MAX = DIFF_W'((1 << (FIELD_W - 1)) - 1);
+  localparam logic signed [DIFF_W-1:0] OUT_MIN = -DIFF_W'(1 << (FIELD_W - 1));
+  localparam logic [SHIFT_W-1:0] SHIFT_RESET = 4'd6;
+
+  // SUBTRACTION
+  logic                            valid_r;
+  logic                            apply_r;
+  logic [  ACC_W-1:0]              acc_r;
+  logic [FIELD_W-1:0]              level;
+  logic [  LANES-1:0][FIELD_W-1:0] out_i_r;
+  logic [  LANES-1:0][FIELD_W-1:0] out_q_r;
+  logic [FIELD_W-1:0]              level_r;
+
+  assign level = acc_r[ACC_W-1-:FIELD_W];
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic signed [DIFF_W-1:0] diff;
+      diff = DIFF_W'($signed(i_i[lane])) - DIFF_W'($signed(level));
+      if (diff > OUT_MAX) begin
+        out_i_r[lane] <= FIELD_W'(OUT_MAX);
+      end else if (diff < OUT_MIN) begin
+        out_i_r[lane] <= FIELD_W'(OUT_MIN);
+      end else begin
+        out_i_r[lane] <= FIELD_W'(diff);
+      end
+    end
+    out_q_r <= i_q;
+    level_r <= level;
+  end
+
+  // PARTIAL SUMS
+  logic [GROUPS-1:0][PART_W-1:0] part_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int group = 0; group < GROUPS; group++) begin
+      logic signed [PART_W-1:0] part;
+      part = '0;
+      for (int lane = 0; lane < GROUP; lane++) begin
+        part = part + PART_W'($signed(i_i[group*GROUP+lane]));
+      end
+      part_r[group] <= part;
+    end
+  end
+
+  // BLOCK ERROR
+  logic signed [  SUM_W-1:0] block_sum;
+  logic signed [  ERR_W-1:0] error_r;
+  logic        [SHIFT_W-1:0] loop_shift_r;
+  logic                      valid_error_r;
+  logic                      apply_error_r;
+
+  always_comb begin
+    block_sum = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      block_sum = block_sum + SUM_W'($signed(part_r[group]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    error_r <= ERR_W'(block_sum) - ERR_W'($signed(level_r)) * ERR_W'(LANES);
+  end
+
+  // loop shift for the tagged slot entering the error stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loop_shift_r <= SHIFT_RESET;
+    end else if (apply_r) begin
+      loop_shift_r <= i_cfg.loop_shift;
+    end
+  end
+
+  // ROUNDED STEP
+  logic signed [    ERR_W:0] round_add;
+  logic signed [    ERR_W:0] step;
+  logic signed [    ERR_W:0] step_r;
+  logic                      valid_step_r;
+  logic                      freeze_r;
+  logic                      override_r;
+  logic        [FIELD_W-1:0] level_set_r;
+
+  always_comb begin
+    round_add = (loop_shift_r == '0) ? '0 : (ERR_W + 1)'(1) <<< (loop_shift_r - 1'b1);
+    step = ((ERR_W + 1)'(error_r) + round_add) >>> loop_shift_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    step_r <= step;
+  end
+
+  // update settings for the tagged slot entering the step stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freeze_r    <= 1'b0;
+      override_r  <= 1'b0;
+      level_set_r <= '0;
+    end else if (apply_error_r) begin
+      freeze_r    <= i_cfg.freeze;
+      override_r  <= i_cfg.use_set;
+      level_set_r <= i_cfg.level_set;
+    end
+  end
+
+  // ACCUMULATOR
+  logic signed [NEXT_W-1:0] acc_sum;
+
+  assign acc_sum = NEXT_W'($signed(acc_r)) + NEXT_W'(step_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      acc_r <= '0;
+    end else if (override_r) begin
+      acc_r <= {level_set_r, EXTRA_FRAC'(0)};
+    end else if (valid_step_r && !freeze_r) begin
+      if (acc_sum > ACC_MAX) begin
+        acc_r <= ACC_W'(ACC_MAX);
+      end else if (acc_sum < ACC_MIN) begin
+        acc_r <= ACC_W'(ACC_MIN);
+      end else begin
+        acc_r <= ACC_W'(acc_sum);
+      end
+    end
+  end
+
+  // VALID AND TAG
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r       <= 1'b0;
+      apply_r       <= 1'b0;
+      valid_error_r <= 1'b0;
+      apply_error_r <= 1'b0;
+      valid_step_r  <= 1'b0;
+    end else begin
+      valid_r       <= i_valid & ~i_soft_rst;
+      apply_r       <= i_apply;
+      valid_error_r <= valid_r & ~i_soft_rst;
+      apply_error_r <= apply_r;
+      valid_step_r  <= valid_error_r & ~i_soft_rst;
+    end
+  end
+
+  assign o_valid = valid_r;
+  assign o_apply = apply_r;
+  assign o_i     = out_i_r;
+  assign o_q     = out_q_r;
+  assign o_level = level_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (LANES % 14 != 0) begin : g_lanes_check
+    $error("LANES must be a multiple of 14");
+  end
+
+  assert property (@(posedge i_clk) i_soft_rst |=> acc_r == '0 && !o_valid)
+  else $error("carrier loop not cleared by soft reset");
+
+  assert property (@(posedge i_clk) !i_rst_n |=> acc_r == '0 && !o_valid && !o_apply)
+  else $error("carrier loop not reset");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      !override_r && (!valid_step_r || freeze_r) |=> $stable(
+      acc_r
+  ))
+  else $error("carrier level moved without a valid update");
+`endif
+
+endmodule
