@@ -1,0 +1,365 @@
+Registers
+=========
+
+``bqk_regs`` is the APB4 slave of the block. It holds every register of the
+map in the interface specification, the shadow and pending settings, the
+apply tag source, the interrupt status and the event counters. It also
+drives the tap write port of the tap bank and starts the tap snapshot. The
+counters sit in ``bqk_regs_counters``.
+
+Unit boundary
+-------------
+
+Parameters are ``LANES``, ``LOW_CSPR`` and ``D_LMS`` (the LMS loop delay in
+blocks, the lower limit of ``GUARD_CTRL.HOLDOFF``, default 16). We use
+``CLIP_INC_W = clog2(LANES+1)`` and
+``FLOOR_INC_W = clog2(RLANES+1)``, which are 4 and 4 at 14 lanes and 8 and 8
+at 140 lanes in the 2-sps build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_psel``
+     - in
+     - 1
+     - APB4 select
+   * - ``i_penable``
+     - in
+     - 1
+     - APB4 enable
+   * - ``i_pwrite``
+     - in
+     - 1
+     - APB4 write
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address, bits 1:0 ignored
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``o_soft_rst``
+     - out
+     - 1
+     - datapath soft reset, the ``CTRL.SOFT_RST`` flop
+   * - ``o_apply``
+     - out
+     - 1
+     - apply tag into the ingress, high for one cycle
+   * - ``o_cfg``
+     - out
+     - ``cfg_t``
+     - pending settings, stable while ``APPLY_BUSY`` is set
+   * - ``i_apply_done``
+     - in
+     - 1
+     - apply tag at the output of the last unit that carries it
+   * - ``o_tap_wr``
+     - out
+     - 1
+     - tap write strobe, one cycle
+   * - ``o_tap_bank``
+     - out
+     - 1
+     - bank of the tap write
+   * - ``o_tap_index``
+     - out
+     - 5
+     - tap index of the write, 25 is ``p``
+   * - ``o_tap_wdata``
+     - out
+     - 32
+     - tap write data in the ``TAP_WDATA`` format
+   * - ``i_active_bank``
+     - in
+     - 1
+     - active tap bank
+   * - ``o_snap_req``
+     - out
+     - 1
+     - snapshot request, held until ``i_snap_done``
+   * - ``i_snap_done``
+     - in
+     - 1
+     - snapshot taken, one cycle
+   * - ``o_snap_index``
+     - out
+     - 5
+     - snapshot read index, the ``SNAP_INDEX`` register
+   * - ``i_snap_data``
+     - in
+     - 32
+     - snapshot entry ``o_snap_index``, combinational
+   * - ``i_clip_count``
+     - in
+     - ``CLIP_INC_W``
+     - clipped samples in this block
+   * - ``i_floor_count``
+     - in
+     - ``FLOOR_INC_W``
+     - samples clamped at the log floor in this block
+   * - ``i_lost_valid``
+     - in
+     - 1
+     - one pulse per gap
+   * - ``i_drop``
+     - in
+     - 1
+     - block dropped at the output buffer
+   * - ``i_slip``
+     - in
+     - 1
+     - tap guard slip
+   * - ``i_mode_change``
+     - in
+     - 1
+     - LMS mode change
+   * - ``i_tap_sat``
+     - in
+     - 1
+     - tap accumulator saturated
+   * - ``i_agc_gain``
+     - in
+     - 12
+     - AGC gain in use, unsigned 4.8
+   * - ``i_carrier_level``
+     - in
+     - 10
+     - carrier estimate in use, signed 3.7
+   * - ``i_mse``
+     - in
+     - 16
+     - running MSE
+   * - ``i_snr_db``
+     - in
+     - 16
+     - SNR estimate, signed 8.8
+   * - ``i_cpr_phase``
+     - in
+     - 12
+     - phase tracker angle
+   * - ``i_dd_mode``
+     - in
+     - 1
+     - LMS in decision-directed mode
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt, registered
+
+``i_pprot`` of the top is not connected to the unit, because the register
+map does not depend on it.
+
+APB timing
+----------
+
+A transfer completes in its access cycle, the cycle with ``i_psel``,
+``i_penable`` and ``o_pready`` high. We call that cycle ``A`` below. A write
+takes effect at the rising edge that ends cycle ``A``, so the new value is
+seen from cycle ``A+1``. ``o_prdata`` and ``o_pslverr`` are combinational and
+valid only in cycle ``A``. A read returns the register state of cycle ``A``,
+which is the state left by the edge that ended cycle ``A-1``. Outside an
+access cycle both are zero.
+
+``o_pready`` is ``pready_r & i_rst_n``, where ``pready_r`` is cleared by every
+edge that samples ``i_rst_n`` low and set by every other edge. It is
+therefore low in every cycle with ``i_rst_n`` low and in the first cycle
+after ``i_rst_n`` rises.
+
+Byte strobes apply to every writable register. A byte whose strobe is low
+keeps its old value in RW and SH registers, takes no action in ``CMD``, and
+clears nothing in ``IRQ_STATUS``. A clamped field is clamped only when a
+byte that holds it is written, and the clamp acts on the field value after
+the byte merge.
+
+The transfer ends with ``o_pslverr`` high, read data zero and no state
+change in these cases:
+
+* the address is not in the register map (reads and writes)
+* a write to an RO register (``ID``, ``BUILD``, ``STATUS``, ``SNAP_DATA``,
+  the counters and the monitors)
+* a refused tap write (see Tap writes)
+
+A read of a WO register (``CMD``, ``TAP_WDATA``) returns zero without an
+error. Reserved bits read as zero.
+
+Settings and apply
+------------------
+
+Each SH register is a shadow that a write changes at once. On a write to
+``CMD`` with ``APPLY`` set in an accepted byte 0 in cycle ``A``, and with
+``APPLY_BUSY`` clear in cycle ``A``:
+
+* the pending set ``o_cfg`` takes the shadow values of cycle ``A`` and
+  changes at the edge that ends cycle ``A``
+* ``o_apply`` is high in cycle ``A+1`` and low in every other cycle, so the
+  ingress joins the tag to the ADC block slot it samples at the edge that
+  ends cycle ``A+1``
+* ``STATUS.APPLY_BUSY`` reads 1 from cycle ``A+1``
+
+``APPLY_BUSY`` clears at the edge that ends the cycle with ``i_apply_done``
+high. Let ``T_TAG`` be the number of cycles from ``o_apply`` high to
+``i_apply_done`` high, which is the tag latency of the pipeline from the
+ingress input to the last unit that carries the tag. ``APPLY_BUSY`` is then
+high for ``T_TAG + 1`` cycles, from cycle ``A+1`` to cycle
+``A+1+T_TAG``, and a read in cycle ``A+T_TAG+2`` or later sees it clear.
+``T_TAG`` is given with the top-level latencies.
+
+An APPLY in a cycle with ``APPLY_BUSY`` set is ignored. It changes neither
+the pending set nor the tag and sets ``IRQ_STATUS.APPLY_IGNORED``. This
+includes an APPLY in the cycle that ``i_apply_done`` is high. ``i_apply_done``
+while ``APPLY_BUSY`` is clear has no effect.
+
+The shadows, the pending set, ``o_apply`` and ``APPLY_BUSY`` are reset by
+``i_rst_n`` only. The pending set resets to the reset values of the shadows.
+
+Write clamps
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Written value ``v``
+     - Stored value
+   * - ``LMS_CTRL.STEP_K``
+     - ``v < 6`` or ``v > 16``
+     - 6 or 16
+   * - ``GUARD_CTRL.THRESH``
+     - ``v < 48``
+     - 48
+   * - ``GUARD_CTRL.HOLDOFF``
+     - ``v < D_LMS``
+     - ``D_LMS``
+   * - ``LOG_FLOOR``
+     - ``v = 0``
+     - 1
+   * - ``LOG_FLOOR``
+     - ``v > 2047``
+     - 2047
+
+The stored value is what a read returns and what an APPLY copies. We clamp
+``LOG_FLOOR`` at 2047 as well, because the log unit compares it with a
+signed 12-bit intensity and a larger code would act as a negative floor.
+
+Soft reset
+----------
+
+``o_soft_rst`` is the ``CTRL.SOFT_RST`` flop itself, so the datapath is in
+soft reset from cycle ``A+1`` of the write that sets the bit to cycle ``A``
+of the write that clears it. ``STATUS.SOFT_RST`` reads the same flop. Nothing
+in the unit is reset by the soft reset.
+
+Tap writes
+----------
+
+A write to ``TAP_WDATA`` in cycle ``A`` merges the strobed bytes into the
+``TAP_WDATA`` holding register. It is accepted when all of these hold in
+cycle ``A``:
+
+* ``TAP_INDEX.BANK`` differs from ``i_active_bank``
+* ``APPLY_BUSY`` is clear
+* ``TAP_INDEX.INDEX`` is 25 or less
+
+An accepted write drives ``o_tap_wr`` high in cycle ``A+1`` with
+``o_tap_bank`` and ``o_tap_index`` from ``TAP_INDEX`` and ``o_tap_wdata``
+equal to the merged word. A refused write ends with ``o_pslverr``, leaves the
+holding register unchanged and raises no ``o_tap_wr``. A write with every
+strobe low is still a tap write, with the old holding register as data.
+
+Snapshot
+--------
+
+A write to ``CMD`` with ``SNAPSHOT`` set in cycle ``A`` while ``SNAP_BUSY``
+is clear raises ``o_snap_req`` from cycle ``A+1``. ``o_snap_req`` and
+``STATUS.SNAP_BUSY`` stay high up to and including the cycle with
+``i_snap_done`` high, and clear at the edge that ends it. The same edge sets
+``IRQ_STATUS.SNAP_DONE``. A ``SNAPSHOT`` while ``SNAP_BUSY`` is set is
+ignored, and so is ``i_snap_done`` while it is clear.
+
+``o_snap_index`` is the ``SNAP_INDEX`` register. A read of ``SNAP_DATA``
+returns ``i_snap_data`` in the access cycle, or zero when ``SNAP_INDEX`` is
+above 25.
+
+Counters
+--------
+
+Each of the six counters is 32 bits and adds its increment input at every
+edge:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Increment
+   * - ``CLIP_COUNT``
+     - ``i_clip_count``
+   * - ``FLOOR_COUNT``
+     - ``i_floor_count``
+   * - ``LOST_VALID_COUNT``
+     - ``i_lost_valid``
+   * - ``DROP_COUNT``
+     - ``i_drop``
+   * - ``SLIP_COUNT``
+     - ``i_slip``
+   * - ``MODE_CHANGE_COUNT``
+     - ``i_mode_change``
+
+With ``inc`` the increment in cycle ``c``, the counter after the edge that
+ends cycle ``c`` is ``inc`` when ``CMD.CLEAR_COUNTERS`` is written in cycle
+``c``, and ``min(count + inc, 2^32 - 1)`` otherwise. A read in cycle ``c``
+returns the count before that edge. The units gate their increments, so the
+counters need no valid or soft reset input.
+
+Interrupts
+----------
+
+The sources of ``IRQ_STATUS`` are, bit by bit: ``i_lost_valid``, ``i_drop``,
+``i_slip``, ``i_snap_done`` while ``SNAP_BUSY`` is set, ``i_tap_sat``,
+``i_mode_change`` and an ignored APPLY. At the edge that ends cycle ``c`` each
+bit becomes
+
+``status = (status & ~clear) | source``
+
+where ``clear`` is the written data of a W1C write to ``IRQ_STATUS`` in cycle
+``c`` with ``i_pstrb[0]`` high, and ``source`` is the source in cycle ``c``.
+A source therefore wins over a clear in the same cycle. ``o_irq`` is a flop
+loaded from the next values of ``IRQ_STATUS`` and ``IRQ_ENABLE``, so in every
+cycle ``o_irq`` equals ``|(IRQ_STATUS & IRQ_ENABLE)`` of the same cycle.
+
+Monitors
+--------
+
+``AGC_GAIN``, ``CARRIER_EST``, ``MSE``, ``SNR_DB``, ``CPR_PHASE``,
+``STATUS.DD_MODE`` and ``STATUS.ACTIVE_BANK`` return their inputs in the
+access cycle, zero-extended. The units update these once per valid block
+and set their reset values.
