@@ -1,0 +1,171 @@
+Output buffer
+=============
+
+``bqk_out`` turns the LLR blocks of the demapper into AXI4-Stream beats. One
+block is one beat. The blocks wait in an 8-entry queue held in a
+``bqk_ram_1r1w`` of ``SYMBOLS·30 + 3`` bits by 8 words, and the read port of
+the RAM drives the stream directly. At 14 lanes the RAM is built from flops
+and at 140 lanes from register-file macros.
+
+Unit boundary
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low, also the stream reset
+   * - ``i_soft_rst``
+     - in
+     - 1
+     - datapath soft reset
+   * - ``i_valid``
+     - in
+     - 1
+     - the block on ``i_llr`` is valid
+   * - ``i_llr``
+     - in
+     - ``SYMBOLS·30``
+     - LLRs packed as on ``o_tdata``
+   * - ``i_qam64``
+     - in
+     - 1
+     - the block was demapped as 64-QAM
+   * - ``i_disc``
+     - in
+     - 1
+     - first block after an FFE bank swap
+   * - ``i_slip``
+     - in
+     - 1
+     - the tap guard slipped the stream at this block
+   * - ``o_tvalid``
+     - out
+     - 1
+     - AXI4-Stream valid
+   * - ``i_tready``
+     - in
+     - 1
+     - AXI4-Stream ready
+   * - ``o_tdata``
+     - out
+     - ``TDATA_W``
+     - one block of LLRs
+   * - ``o_tkeep``
+     - out
+     - ``TDATA_W/8``
+     - bytes that hold LLR bits
+   * - ``o_tlast``
+     - out
+     - 1
+     - tied high
+   * - ``o_tuser``
+     - out
+     - 2
+     - bit 0 discontinuity, bit 1 slip
+   * - ``o_drop``
+     - out
+     - 1
+     - one-cycle pulse per dropped block
+
+Queue behaviour
+---------------
+
+We describe the unit as a queue ``Q`` of at most 8 entries, a pending
+discontinuity flag ``disc_p`` and a pending slip flag ``slip_p``. The inputs
+of cycle ``c`` act at the edge that ends cycle ``c``, in this order:
+
+#. If ``o_tvalid`` and ``i_tready`` are high in cycle ``c``, the head of
+   ``Q`` is accepted and removed.
+#. If ``i_soft_rst`` is high, no block is written. Every entry except a head
+   that was presented in cycle ``c`` and not accepted is removed. ``disc_p``
+   is set and ``slip_p`` is cleared.
+#. Otherwise, if ``i_valid`` is high and ``Q`` held 8 entries at the start
+   of cycle ``c``, the block is dropped. ``o_drop`` is high in cycle
+   ``c+1``, ``disc_p`` is set and ``slip_p`` becomes ``slip_p | i_slip``.
+#. Otherwise, if ``i_valid`` is high, the block is appended to ``Q`` with
+   the flags ``disc = disc_p | i_disc`` and ``slip = slip_p | i_slip``, and
+   both pending flags are cleared.
+#. Otherwise the slot is invalid. ``disc_p`` is set and ``slip_p`` becomes
+   ``slip_p | i_slip``.
+
+The full test in step 3 uses the count at the start of the cycle, so a block
+that arrives in the cycle a beat is accepted from a full queue is still
+dropped. We keep ``i_tready`` out of the write path this way.
+
+An edge that samples ``i_rst_n`` low empties ``Q``, sets ``disc_p``, clears
+``slip_p`` and clears ``o_drop``. ``o_tvalid`` is gated with ``i_rst_n``, so
+it is low in every cycle with ``i_rst_n`` low, including the first one.
+
+Presentation and latency
+------------------------
+
+A block written at the edge that ends cycle ``c`` can be presented from cycle
+``c+2``, because the RAM read that loads the port starts one edge after the
+write. In every cycle ``o_tvalid`` is high when ``Q`` holds an entry that was
+written at an edge before the one that ended the previous cycle, and the
+port then shows the oldest entry. With ``i_tready`` held high the block on
+``i_llr`` in cycle ``c`` is on ``o_tdata`` in cycle ``c+2``, so the buffer
+latency is 2 cycles.
+
+While a beat waits for ``i_tready``, ``o_tdata``, ``o_tkeep`` and ``o_tuser``
+stay unchanged. They are undefined while ``o_tvalid`` is low.
+
+Beat contents
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - 16-QAM block
+     - 64-QAM block
+   * - ``o_tdata`` bits below ``20·SYMBOLS`` or ``30·SYMBOLS``
+     - ``i_llr`` of the block
+     - ``i_llr`` of the block
+   * - ``o_tdata`` bits above
+     - zero
+     - zero
+   * - ``o_tkeep`` bytes high
+     - ``ceil(20·SYMBOLS/8)``
+     - ``ceil(30·SYMBOLS/8)``
+   * - ``o_tuser``
+     - ``{slip, disc}`` of the entry
+     - ``{slip, disc}`` of the entry
+
+The unit clears the ``i_llr`` bits above the last LLR itself, so the zero
+bits hold whatever the demapper drives there. ``o_tkeep`` is high from byte 0
+up to the count in the table and low above.
+
+Flag rules
+----------
+
+The queue rules give these cases, which tests can check one by one:
+
+* the first block written after ``i_rst_n`` carries ``disc``
+* the first block written after a soft reset carries ``disc``
+* a block written after an invalid slot or a dropped block carries ``disc``
+* a block with ``i_disc`` high carries ``disc``
+* a block with ``i_slip`` high carries ``slip``
+* a slip on a dropped block or an invalid slot moves to the next block
+  written, unless a soft reset comes first
+* a block is never written, dropped or counted while ``i_soft_rst`` or
+  ``i_rst_n`` holds it off
+
+Assertions
+----------
+
+The unit checks the stream handshake (``o_tvalid`` and the beat held until
+accepted), an occupancy of 8 or less, no write into a full queue, no write
+during a soft reset, ``o_drop`` only after an arriving block, and no RAM
+read of the entry being written while ``o_tvalid`` would depend on it.
