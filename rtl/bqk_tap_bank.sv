@@ -1,0 +1,294 @@
+// Two FFE tap banks with window phase, LMS update, guard shift, firmware load and snapshot.
+module bqk_tap_bank
+  import bqk_pkg::*;
+(
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_apply,
+    input  ffe_cfg_t                                  i_cfg,
+    input  logic                                      i_tap_wr,
+    input  logic                                      i_tap_bank,
+    input  logic     [TAP_INDEX_W-1:0]                i_tap_index,
+    input  logic     [ APB_DATA_W-1:0]                i_tap_wdata,
+    input  logic                                      i_upd_valid,
+    input  logic                                      i_upd_bank,
+    input  logic     [   FFE_TAPS-1:0][TAP_ACC_W-1:0] i_upd_delta_i,
+    input  logic     [   FFE_TAPS-1:0][TAP_ACC_W-1:0] i_upd_delta_q,
+    input  logic                                      i_shift_valid,
+    input  logic                                      i_shift_dir,    // 0 for s = +1, 1 for s = -1
+    input  logic                                      i_snap_req,
+    input  logic     [TAP_INDEX_W-1:0]                i_snap_index,
+    output logic     [ APB_DATA_W-1:0]                o_snap_data,
+    output logic                                      o_snap_done,
+    output logic                                      o_active_bank,
+    output logic                                      o_tap_sat,
+    output logic     [   FFE_TAPS-1:0][TAP_ACC_W-1:0] o_acc_i,
+    output logic     [   FFE_TAPS-1:0][TAP_ACC_W-1:0] o_acc_q,
+    output logic     [   FFE_TAPS-1:0][    TAP_W-1:0] o_tap_i,
+    output logic     [   FFE_TAPS-1:0][    TAP_W-1:0] o_tap_q,
+    output logic     [   FFE_TAPS-1:0][      TAP_W:0] o_tap_sum,
+    output logic     [   FFE_TAPS-1:0][      TAP_W:0] o_tap_diff,
+    output logic                                      o_tap_p,
+    output logic                                      o_tap_swap,
+    output logic                                      o_tap_slip
+);
+
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned CENTRE = FFE_TAPS / 2;
+  localparam int unsigned LOAD_PAD = TAP_ACC_W - TAP_REG_W;
+  localparam int unsigned USE_SHIFT = TAP_ACC_W - TAP_W;
+  localparam logic signed [TAP_ACC_W-1:0] SPIKE = TAP_ACC_W'(32'h02A0_0000);  // 10.5
+  localparam logic signed [TAP_ACC_W-1:0] ACC_MAX = {1'b0, {(TAP_ACC_W - 1) {1'b1}}};
+  localparam logic signed [TAP_ACC_W-1:0] ACC_MIN = {1'b1, {(TAP_ACC_W - 1) {1'b0}}};
+
+  function automatic logic signed [TAP_ACC_W:0] wide(input logic signed [TAP_ACC_W-1:0] value);
+    return (TAP_ACC_W + 1)'(value);
+  endfunction
+
+  // BANK STATE
+  logic signed [TAP_ACC_W-1:0] acc_i_r    [BANKS][FFE_TAPS];
+  logic signed [TAP_ACC_W-1:0] acc_q_r    [BANKS][FFE_TAPS];
+  logic signed [TAP_ACC_W-1:0] acc_i_nxt  [BANKS][FFE_TAPS];
+  logic signed [TAP_ACC_W-1:0] acc_q_nxt  [BANKS][FFE_TAPS];
+  logic        [    BANKS-1:0] p_r;
+  logic        [    BANKS-1:0] p_nxt;
+  logic                        active_r;
+  logic                        active_nxt;
+
+  // EVENTS OF THE CYCLE
+  logic                        swap;
+  logic                        shift;
+  logic                        update;
+  logic                        slip;
+  logic                        write;
+  logic                        sat_any;
+
+  assign swap   = i_apply && (i_cfg.bank_sel != active_r);
+  assign shift  = i_shift_valid && !swap;
+  assign update = i_upd_valid && !i_shift_valid && !swap && (i_upd_bank == active_r);
+  assign slip   = shift && (i_shift_dir == p_r[active_r]);
+  assign write  = i_tap_wr && (i_tap_bank != active_r);
+
+  // UPDATE SUMS
+  logic signed [TAP_ACC_W:0] upd_sum_i[FFE_TAPS];
+  logic signed [TAP_ACC_W:0] upd_sum_q[FFE_TAPS];
+
+  always_comb begin
+    for (int t = 0; t < FFE_TAPS; t++) begin
+      upd_sum_i[t] = wide(acc_i_r[active_r][t]) + wide($signed(i_upd_delta_i[t]));
+      upd_sum_q[t] = wide(acc_q_r[active_r][t]) + wide($signed(i_upd_delta_q[t]));
+    end
+  end
+
+  // NEXT BANK STATE
+  always_comb begin
+    active_nxt = swap ? i_cfg.bank_sel : active_r;
+    p_nxt      = p_r;
+    sat_any    = 1'b0;
+
+    for (int b = 0; b < BANKS; b++) begin
+      for (int t = 0; t < FFE_TAPS; t++) begin
+        acc_i_nxt[b][t] = acc_i_r[b][t];
+        acc_q_nxt[b][t] = acc_q_r[b][t];
+      end
+    end
+
+    // guard shift, w'(t) = w(t+s)
+    if (shift) begin
+      p_nxt[active_r] = !p_r[active_r];
+      for (int t = 0; t < FFE_TAPS; t++) begin
+        if (!i_shift_dir) begin
+          acc_i_nxt[active_r][t] = (t == FFE_TAPS - 1) ? '0 : acc_i_r[active_r][t+1];
+          acc_q_nxt[active_r][t] = (t == FFE_TAPS - 1) ? '0 : acc_q_r[active_r][t+1];
+        end else begin
+          acc_i_nxt[active_r][t] = (t == 0) ? '0 : acc_i_r[active_r][t-1];
+          acc_q_nxt[active_r][t] = (t == 0) ? '0 : acc_q_r[active_r][t-1];
+        end
+      end
+    end
+
+    // saturating update
+    if (update) begin
+      for (int t = 0; t < FFE_TAPS; t++) begin
+        if (upd_sum_i[t] > wide(ACC_MAX)) begin
+          acc_i_nxt[active_r][t] = ACC_MAX;
+          sat_any = 1'b1;
+        end else if (upd_sum_i[t] < wide(ACC_MIN)) begin
+          acc_i_nxt[active_r][t] = ACC_MIN;
+          sat_any = 1'b1;
+        end else begin
+          acc_i_nxt[active_r][t] = TAP_ACC_W'(upd_sum_i[t]);
+        end
+        if (upd_sum_q[t] > wide(ACC_MAX)) begin
+          acc_q_nxt[active_r][t] = ACC_MAX;
+          sat_any = 1'b1;
+        end else if (upd_sum_q[t] < wide(ACC_MIN)) begin
+          acc_q_nxt[active_r][t] = ACC_MIN;
+          sat_any = 1'b1;
+        end else begin
+          acc_q_nxt[active_r][t] = TAP_ACC_W'(upd_sum_q[t]);
+        end
+      end
+    end
+
+    // firmware load of the inactive bank
+    if (write) begin
+      if (i_tap_index == TAP_INDEX_W'(TAP_INDEX_P)) begin
+        p_nxt[i_tap_bank] = i_tap_wdata[0];
+      end else if (i_tap_index < TAP_INDEX_W'(FFE_TAPS)) begin
+        acc_i_nxt[i_tap_bank][i_tap_index] = {i_tap_wdata[TAP_REG_W-1:0], LOAD_PAD'(0)};
+        acc_q_nxt[i_tap_bank][i_tap_index] = {i_tap_wdata[2*TAP_REG_W-1:TAP_REG_W], LOAD_PAD'(0)};
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int t = 0; t < FFE_TAPS; t++) begin
+          acc_i_r[b][t] <= (t == CENTRE) ? SPIKE : '0;
+          acc_q_r[b][t] <= '0;
+        end
+      end
+      p_r      <= '0;
+      active_r <= 1'b0;
+    end else begin
+      acc_i_r  <= acc_i_nxt;
+      acc_q_r  <= acc_q_nxt;
+      p_r      <= p_nxt;
+      active_r <= active_nxt;
+    end
+  end
+
+  // ACTIVE BANK VIEW
+  always_comb begin
+    for (int t = 0; t < FFE_TAPS; t++) begin
+      o_acc_i[t] = acc_i_r[active_r][t];
+      o_acc_q[t] = acc_q_r[active_r][t];
+    end
+  end
+
+  assign o_active_bank = active_r;
+
+  // TAPS TO THE FFE
+  // Event flags wait one cycle so that they leave with the taps they caused.
+  logic swap_r;
+  logic slip_r;
+  logic sat_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < FFE_TAPS; t++) begin
+      logic signed [TAP_W-1:0] tap_c;
+      logic signed [TAP_W-1:0] tap_d;
+      tap_c = TAP_W'(acc_i_r[active_r][t] >>> USE_SHIFT);
+      tap_d = TAP_W'(acc_q_r[active_r][t] >>> USE_SHIFT);
+      o_tap_i[t]    <= tap_c;
+      o_tap_q[t]    <= tap_d;
+      o_tap_sum[t]  <= (TAP_W + 1)'(tap_c) + (TAP_W + 1)'(tap_d);
+      o_tap_diff[t] <= (TAP_W + 1)'(tap_d) - (TAP_W + 1)'(tap_c);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swap_r     <= 1'b0;
+      slip_r     <= 1'b0;
+      sat_r      <= 1'b0;
+      o_tap_p    <= 1'b0;
+      o_tap_swap <= 1'b0;
+      o_tap_slip <= 1'b0;
+    end else begin
+      swap_r     <= swap;
+      slip_r     <= slip;
+      sat_r      <= update && sat_any;
+      o_tap_p    <= p_r[active_r];
+      o_tap_swap <= swap_r;
+      o_tap_slip <= slip_r;
+    end
+  end
+
+  assign o_tap_sat = sat_r;
+
+  // SNAPSHOT
+  logic                                snap_armed_r;
+  logic                                snap_take_r;
+  logic                                snap_done_r;
+  logic [FFE_TAPS-1:0][APB_DATA_W-1:0] snap_taps_r;
+  logic                                snap_p_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_armed_r <= 1'b1;
+      snap_take_r  <= 1'b0;
+      snap_done_r  <= 1'b0;
+    end else begin
+      snap_armed_r <= !i_snap_req;
+      snap_take_r  <= i_snap_req && snap_armed_r;
+      snap_done_r  <= snap_take_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_taps_r <= '0;
+      snap_p_r    <= 1'b0;
+    end else if (snap_take_r) begin
+      for (int t = 0; t < FFE_TAPS; t++) begin
+        snap_taps_r[t] <= {
+          acc_q_r[active_r][t][TAP_ACC_W-1-:TAP_REG_W], acc_i_r[active_r][t][TAP_ACC_W-1-:TAP_REG_W]
+        };
+      end
+      snap_p_r <= p_r[active_r];
+    end
+  end
+
+  always_comb begin
+    o_snap_data = '0;
+    if (i_snap_index == TAP_INDEX_W'(TAP_INDEX_P)) begin
+      o_snap_data[0] = snap_p_r;
+    end else if (i_snap_index < TAP_INDEX_W'(FFE_TAPS)) begin
+      o_snap_data = snap_taps_r[i_snap_index];
+    end
+  end
+
+  assign o_snap_done = snap_done_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_no_write_to_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tap_wr |-> i_tap_bank != active_r);
+
+  a_snap_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_snap_done |=> !o_snap_done);
+
+  for (genvar t = 0; t < FFE_TAPS; t++) begin : g_tap_check
+    a_tap_pre_adds :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> $signed(
+        o_tap_sum[t]
+    ) == $signed(
+        o_tap_i[t]
+    ) + $signed(
+        o_tap_q[t]
+    ) && $signed(
+        o_tap_diff[t]
+    ) == $signed(
+        o_tap_q[t]
+    ) - $signed(
+        o_tap_i[t]
+    ));
+  end
+
+  a_swap_flag_follows_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |=> o_active_bank != $past(
+      o_active_bank
+  ));
+
+  a_control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {active_r, p_r, o_tap_swap, o_tap_slip, o_tap_sat, o_snap_done}
+  ));
+`endif
+
+endmodule
