@@ -186,7 +186,12 @@ the QAM order that the block was demapped with:
      - ``o_tdata[30j+5b+4:30j+5b]``, ``b`` = 0..5
 
 Symbol 0 is the earliest in time. LLR ``b`` belongs to label bit ``b`` of
-the Gray mapping in the design notes. Bits above the last LLR are zero, and
+the Gray mapping in the demapper notes. An LLR is a signed 5-bit value of
+0.5 nat per LSB, and a positive LLR favours label bit 0.
+
+The phase tracker locks to the constellation at one of four angles 90
+degrees apart, and no detector can tell them apart. Firmware steps
+``DEMAP_CTRL.ROTATION`` (with an APPLY) until its FEC frame locks. Bits above the last LLR are zero, and
 ``o_tkeep`` is high for every byte that holds at least one LLR bit
 (``ceil(20·SYMBOLS/8)`` bytes for 16-QAM, ``ceil(30·SYMBOLS/8)`` for
 64-QAM).
@@ -201,9 +206,11 @@ into the output buffer:
 * Slip (bit 1) is set on the block at which the tap guard slipped the symbol
   stream, or, when that block was dropped, on the next block written into the
   buffer. A slip is therefore never reported on a block older than the slip.
+  A soft reset discards a slip that was not yet attached.
 
-The buffer holds 8 blocks. A block that arrives while the buffer is full is
-dropped whole, counted in ``DROP_COUNT`` and sets ``IRQ_STATUS.DROP``, and the
+The buffer holds 8 blocks. A block is dropped when the buffer holds 8 blocks
+at the start of the cycle in which it arrives, also if a beat is accepted in
+that cycle. A dropped block is dropped whole, counted in ``DROP_COUNT`` and sets ``IRQ_STATUS.DROP``, and the
 next block written carries the discontinuity bit. With ``i_tready`` held high
 the latency from the ADC port to ``o_tdata`` is a fixed number of cycles,
 given in the design notes.
@@ -324,6 +331,10 @@ When requests meet on one register or resource the outcome is:
      - stored clamped to 6 or 16
    * - ``LOG_FLOOR`` written as 0
      - stored as 1
+   * - ``LOG_FLOOR`` written above 2047
+     - stored as 2047
+   * - ``TAP_WDATA`` written with ``TAP_INDEX.INDEX`` above 25
+     - refused with ``o_pslverr``, no tap changes
 
 Register map
 ------------
@@ -428,13 +439,15 @@ reserved.
    * - 0x134
      - ``LMS_MSE_ENTER``
      - SH
-     - 0x0800
+     - 0x066E
      - [15:0] running MSE below which the LMS enters decision-directed mode
+       (reset value -16 dB, for 16-QAM; -22 dB, 0x019E, suits 64-QAM)
    * - 0x138
      - ``LMS_MSE_EXIT``
      - SH
-     - 0x1000
+     - 0x1027
      - [15:0] running MSE above which it returns to radius-directed mode
+       (reset value -12 dB; -18 dB, 0x040F, suits 64-QAM)
    * - 0x13C
      - ``GUARD_CTRL``
      - SH
@@ -445,13 +458,14 @@ reserved.
      - ``CPR_CTRL``
      - SH
      - 0x0A04
-     - [3:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``
+     - [3:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``; the loop is stable for
+       ``KP_SHIFT`` of 3 or more
    * - 0x144
      - ``DEMAP_CTRL``
      - SH
      - 0
-     - [0] ``QAM64``, [9:8] ``ROTATION`` (turns of 90 degrees applied
-       before the demapper)
+     - [0] ``QAM64``, [9:8] ``ROTATION``, the symbols are multiplied by
+       ``j^ROTATION`` (counter-clockwise) before the demapper
    * - 0x148
      - ``MSE_CTRL``
      - SH
@@ -466,8 +480,8 @@ reserved.
      - ``TAP_WDATA``
      - WO
      - 0
-     - [15:0] I, [31:16] Q, signed 1.14; for ``INDEX`` 25, [0] is ``p``.
-       The write loads the tap
+     - [15:0] I, [31:16] Q, signed 6.10 (0x0400 is 1.0); for ``INDEX`` 25,
+       [0] is ``p``. The write loads the tap
    * - 0x210
      - ``SNAP_INDEX``
      - RW
@@ -477,7 +491,8 @@ reserved.
      - ``SNAP_DATA``
      - RO
      - 0
-     - snapshot entry ``SNAP_INDEX`` in the ``TAP_WDATA`` format
+     - snapshot entry ``SNAP_INDEX`` in the ``TAP_WDATA`` format, zero when
+       ``SNAP_INDEX`` is above 25
    * - 0x300
      - ``CLIP_COUNT``
      - RO

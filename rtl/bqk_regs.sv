@@ -135,8 +135,8 @@ module bqk_regs
           freeze: 1'b0,
           force_mode: FORCE_AUTO,
           guard_en: 1'b0,
-          mse_enter: MSE_W'(16'h0800),
-          mse_exit: MSE_W'(16'h1000),
+          mse_enter: MSE_W'(16'h066e),
+          mse_exit: MSE_W'(16'h1027),
           guard_thresh: 8'h40,
           guard_holdoff: HOLDOFF_W'(8'h20)
       },
