@@ -1,0 +1,169 @@
+Design notes
+============
+
+Bananaquit-KK is one pipeline on one clock. Every unit takes one block per
+cycle, carries the block-valid bit and the apply tag beside its data, and
+never stalls. These notes collect the numbers that hold across units. The
+bit-level arithmetic of each unit is in its own notes (Ingress and AGC, Log
+unit, Hilbert FIR, Field synthesis, Carrier removal, NCO mixer, FFE and tap
+bank, LMS engine, Phase tracker, MSE estimator, Demapper, Registers, Output
+buffer), which together with the interface specification make up the
+specification of the block.
+
+Number formats
+--------------
+
+``sN.F`` is a signed two's complement value of N integer bits (sign
+included) and F fraction bits, ``uN.F`` the unsigned one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Format
+     - Between
+   * - ADC code
+     - u8.0
+     - port, ingress
+   * - intensity
+     - s12.0, mean 256 (IREF) when the AGC has settled
+     - ingress, log
+   * - log amplitude, 0.5 ln(I/IREF)
+     - s3.9
+     - log, Hilbert FIR, field synthesis
+   * - phase
+     - u0.12 turns, wraps
+     - Hilbert FIR, field synthesis
+   * - field and baseband I/Q
+     - s3.7
+     - field synthesis, carrier removal, NCO, FFE, LMS
+   * - FFE tap
+     - s6.6, 1.0 is unity gain
+     - tap bank, FFE
+   * - tap accumulator
+     - s6.22, the tap is bits 27:16
+     - tap bank, LMS
+   * - tap through APB
+     - s6.10, the 16 most significant accumulator bits
+     - registers, tap bank
+   * - soft symbol
+     - s5.7, constellation points at odd integers
+     - FFE, phase tracker, demapper, MSE, LMS
+   * - phase tracker angle
+     - u0.12 turns
+     - phase tracker, LMS
+   * - running MSE
+     - u0.16 of the constellation energy
+     - MSE estimator, LMS, registers
+   * - LLR
+     - s5.0, 0.5 nat per LSB, positive favours bit 0
+     - demapper, output buffer
+
+Rounding and widths
+-------------------
+
+There is one rounding rule: add half an LSB of the result, then drop the
+lower bits (round half up). A value is saturated after its rounding only
+where the unit notes say so. Every filter and sum keeps the exact width
+before its single rounding, input bits plus coefficient bits plus the base-2
+logarithm of the number of terms, rounded up (the reference thesis on
+residue number system FIR filters, Chapter 6, section Hardware Required).
+This gives 27 bits in the Hilbert FIR (12 + 10 + 5), 28 bits for each of
+the three FFE sums, and 23 + ceil(log2(ERR_SYMBOLS)) bits for the LMS
+gradient. One exception is deliberate: the FFE takes its 12-bit taps from
+the accumulator by truncation, for the reason given in the FFE notes.
+
+Hilbert constants
+-----------------
+
+The 16 constants ``C_m`` for the odd offsets ``m = 1, 3, ..., 31`` are 415,
+138, 83, 59, 46, 37, 32, 27, 24, 21, 19, 17, 16, 15, 14 and 13, in units of
+2^-12 turn per log unit, so the 1/2π factor is inside them. They are a
+least-squares fit to the ideal transform over 0.002 to 0.498 cycles per
+sample, the band edge that gave the smallest field error on a 16-QAM link
+at 10 dB CSPR. The Hilbert FIR notes give the design, the offset radix-4
+digits and the error figures.
+
+Loop delays
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Delay
+   * - AGC gain
+     - 6 block slots
+   * - carrier estimate
+     - 4 block slots
+   * - phase tracker angle
+     - 12 blocks
+   * - noise scale from the MSE estimator to the demapper
+     - 12 blocks
+   * - LMS update, ``D_LMS``
+     - 17 blocks, from the block whose errors are used to the first block
+       that sees the new taps
+
+The LMS notes show that every step from 2^-6 to 2^-16 is stable at this
+delay. The normalized in-band loop gain at k = 6 is 0.047, about half of
+the delayed-LMS limit of 0.095 for 17 blocks, at every lane count and CSPR.
+
+Latency
+-------
+
+Latencies are in cycles, from a block at a unit's input to the same block
+at its output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - 140 lanes
+     - 14 lanes
+   * - ingress and AGC (from the ADC port)
+     - 4
+     - 4
+   * - log
+     - 5
+     - 5
+   * - Hilbert FIR, ``ceil(31/LANES) + 4``
+     - 5
+     - 7
+   * - field synthesis
+     - 5
+     - 5
+   * - carrier removal
+     - 1
+     - 1
+   * - NCO
+     - 8
+     - 8
+   * - FFE
+     - 7
+     - 7
+   * - phase tracker
+     - 4
+     - 4
+   * - demapper
+     - 4
+     - 4
+   * - output buffer
+     - 2
+     - 2
+   * - ADC port to ``o_tdata``, ``i_tready`` high
+     - 45
+     - 47
+
+The FFE window reaches into earlier blocks but not into later ones, so it
+adds no centring delay. The apply tag travels with its block from the
+ingress to the demapper output, which at 140 lanes is 43 cycles after the
+register unit issues it.
+
+Gray mapping
+------------
+
+Per dimension, 16-QAM levels -3, -1, +1, +3 carry the labels 00, 01, 11, 10
+and 64-QAM levels -7 to +7 carry 000, 001, 011, 010, 110, 111, 101, 100.
+The first label bit is the sign, 1 for a positive level. A symbol's label is
+its I bits followed by its Q bits, most significant first, so LLR 0 is the
+I sign.
