@@ -1,0 +1,526 @@
+LMS engine
+==========
+
+bqk_lms adapts the active tap bank with a delayed block LMS. It forms
+``ERR_SYMBOLS = LANES/14`` errors per block, correlates them with the FFE
+input samples that produced them, normalizes the sum by the measured signal
+power and hands a signed increment per tap to the tap bank. It also runs the
+mode switch between radius-directed (RD) and decision-directed (DD) errors
+and the tap centre-of-mass guard.
+
+We number block slots by the cycle in which the block is at the FFE input,
+counting invalid slots, and call the block at the FFE input in cycle ``u``
+block ``u``. ``>>`` is an arithmetic shift (floor division by a power of
+two), ``sat_n(v)`` clamps ``v`` to ``[-2^(n-1), 2^(n-1) - 1]`` and
+``rnd_s(v) = (v + 2^(s-1)) >> s``.
+
+Loop delay
+----------
+
+``D_LMS = 17``. The errors of block ``u`` change the taps that are first used
+by block ``u + 17``. The update is on the update port in cycle ``u + 17``,
+and the tap bank uses a change made in cycle ``c`` from the block at the FFE
+input in cycle ``c`` on. The 17 cycles are the FFE (7), the phase tracker
+(4) and this unit (6). The unit has the parameters ``FFE_LATENCY = 7`` and
+``CPR_LATENCY = 4``, and it fails elaboration when
+``FFE_LATENCY + CPR_LATENCY + 6`` exceeds ``D_LMS``. A smaller sum is padded
+with error registers, so ``D_LMS`` stays 17.
+
+Timing of one block
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event for block ``u``
+   * - ``u``
+     - FFE input samples on ``i_x``
+   * - ``u + 1``
+     - ``i_active_bank`` gives the bank of the block (``o_upd_bank``)
+   * - ``u + 7``
+     - FFE output on ``i_z``, error phase ``m`` and ``p`` taken
+   * - ``u + 10``
+     - power estimate ``P`` visible, after the blocks up to ``u + 7``
+   * - ``u + 11``
+     - ``i_zc``, ``i_theta``, ``i_mse``, ``i_valid``, ``i_apply``; mode and
+       QAM order of the block
+   * - ``u + 16``
+     - ``i_acc`` for leakage
+   * - ``u + 17``
+     - update on the port, used from block ``u + 17`` on
+
+The table is for ``CPR_LATENCY = 4``. With a shorter phase tracker the
+inputs of cycle ``u + 11`` arrive in cycle ``u + 7 + CPR_LATENCY`` and the
+rest stays.
+
+Ports
+-----
+
+``SYMBOLS = LANES/2``, ``ERR_SYMBOLS = LANES/14``, ``TAPS = 25``. Every
+output except ``o_shift_valid`` is a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Timing and meaning
+   * - ``i_clk``, ``i_rst_n``, ``i_soft_rst``
+     - in
+     - 1
+     - clock, reset, datapath soft reset
+   * - ``i_x_valid``, ``i_x_i``, ``i_x_q``
+     - in
+     - 1, ``LANES x 10``
+     - FFE input block, signed 3.7, same cycle as the FFE input
+   * - ``i_z_valid``, ``i_z_p``, ``i_z_i``, ``i_z_q``
+     - in
+     - 1, 1, ``SYMBOLS x 12``
+     - FFE output ``o_valid``, ``o_p`` and ``o_y``, signed 5.7
+   * - ``i_valid``, ``i_apply``
+     - in
+     - 1
+     - phase tracker output valid and apply tag
+   * - ``i_zc_i``, ``i_zc_q``
+     - in
+     - ``SYMBOLS x 12``
+     - phase tracker output ``z'``, signed 5.7
+   * - ``i_theta``
+     - in
+     - 12
+     - phase used for that block, turns
+   * - ``i_qam64``
+     - in
+     - 1
+     - pending ``DEMAP_CTRL.QAM64``
+   * - ``i_mse``
+     - in
+     - 16
+     - running MSE from bqk_mse
+   * - ``i_cfg``
+     - in
+     - ``lms_cfg_t``
+     - pending settings
+   * - ``i_active_bank``, ``i_acc_i``, ``i_acc_q``
+     - in
+     - 1, ``TAPS x 28``
+     - tap bank ``o_active_bank``, ``o_acc_i``, ``o_acc_q``
+   * - ``i_tap_i``, ``i_tap_q``, ``i_tap_p``
+     - in
+     - ``TAPS x 12``, 1
+     - tap bank ``o_tap_i``, ``o_tap_q``, ``o_tap_p``
+   * - ``o_upd_valid``, ``o_upd_bank``
+     - out
+     - 1
+     - update strobe and the bank the gradient was computed for
+   * - ``o_upd_delta_i``, ``o_upd_delta_q``
+     - out
+     - ``TAPS x 28``
+     - signed increment in accumulator LSBs (2^-22)
+   * - ``o_shift_valid``, ``o_shift_dir``
+     - out
+     - 1
+     - guard shift, direction 0 for ``s = +1`` and 1 for ``s = -1``
+   * - ``o_valid``, ``o_apply``
+     - out
+     - 1
+     - gradient valid and apply tag, with the update port
+   * - ``o_dd_mode``
+     - out
+     - 1
+     - 1 in decision-directed mode
+   * - ``o_mode_change``
+     - out
+     - 1
+     - one cycle per mode change
+   * - ``o_slip``
+     - out
+     - 1
+     - one cycle per guard shift that slipped the symbol stream
+
+The phase tracker output for block ``u`` is on the ports in cycle ``u + 11``
+and the FFE output in cycle ``u + 7``. ``i_z`` and ``i_zc`` of one block must
+come from the same FFE output block. The phase tracker must satisfy
+``z' = rot(z, -θ)`` in the sense of its own rotator.
+
+Error symbols
+-------------
+
+A counter ``m`` (0 to 6) steps once per valid block at the FFE output
+(``i_z_valid``), from 6 back to 0, and both resets set it to 0. A valid
+block takes the value of ``m`` before its own step. Its error symbols are
+``j_i = 7i + m`` for ``i = 0..ERR_SYMBOLS-1``, so every symbol position is
+used once in seven valid blocks.
+
+Errors
+------
+
+Both errors are signed 12 bits with 7 fraction bits (the soft symbol
+format). ``z = a + jb`` is the FFE output and ``z' = a' + jb'`` the phase
+tracker output of symbol ``j_i``.
+
+Decision-directed error
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The decision per dimension is ``dec(v) = clamp(2·(v >> 8) + 1, -D, D)``
+with ``D = 3`` (16-QAM) or 7 (64-QAM), so a value on a boundary goes to the
+level above. ``d = dec(a') + j·dec(b')``.
+
+The cosine ``C`` and sine ``S`` of ``2πθ/4096`` are taken from the phase
+tracker table ``T[k] = floor(4096·sin(2πk/4096) + 1/2)``, ``k = 0..1024``,
+exactly as the phase tracker forms them (``q = θ[11:10]``, ``r = θ[9:0]``;
+``C, S`` are ``T[1024-r], T[r]`` for ``q = 0``, ``-T[r], T[1024-r]`` for 1,
+``-T[1024-r], -T[r]`` for 2, ``T[r], -T[1024-r]`` for 3). The rotated
+decision is formed with shifts and adds, since ``d`` has the coordinates 1,
+3, 5 or 7:
+
+* ``re = d_i·C - d_q·S``, ``im = d_i·S + d_q·C`` (exact, LSB 2^-12)
+* ``e_i = sat12((re + 16 - 32·a) >> 5)``
+* ``e_q = sat12((im + 16 - 32·b) >> 5)``
+
+This is ``e = rnd(d·e^{jθ}) - z`` with one rounding.
+
+Radius-directed error
+~~~~~~~~~~~~~~~~~~~~~
+
+The rings are the values of ``R²`` in constellation units, and ``|z|²`` is
+compared with the midpoints between them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Rings ``R²``
+     - Midpoints (``|z|²`` at or above a midpoint takes the ring above it)
+     - ``Q``
+   * - 16-QAM
+     - 2, 10, 18
+     - 6, 14
+     - 4
+   * - 64-QAM
+     - 2, 10, 18, 26, 34, 50, 58, 74, 98
+     - 6, 14, 22, 30, 42, 54, 66, 86
+     - 6
+
+* ``s = a² + b²`` (exact, LSB 2^-14, 24 bits unsigned)
+* ``R²`` from ``s`` compared with ``midpoint·2^14``
+* ``r = sat14((R²·2^14 + 64 - s) >> 7)`` (LSB 2^-7)
+* ``e_i = sat12(rnd_{7+Q}(a·r))``, ``e_q = sat12(rnd_{7+Q}(b·r))``
+
+This is ``e = z(R² - |z|²)·2^-Q``. The factor ``2^-Q`` only keeps the error
+in 12 bits. The rest of the per-format constant is in the gain table below.
+
+Mode of a block
+~~~~~~~~~~~~~~~
+
+A block uses the mode ``o_dd_mode`` shows in the cycle it is on ``i_zc``
+(before the mode update made from that block). Its QAM order, for the
+slicer, the rings and ``M``, is ``i_qam64`` taken with the most recent apply
+tag (16-QAM after ``i_rst_n``), the same rule as in the phase tracker.
+
+Gradient
+--------
+
+For tap ``t`` the gradient sums over the error symbols of the block:
+
+``G_t = Σ_i e_i · conj(x[2·j_i + p - t])``
+
+with ``p`` the window phase on ``i_z_p`` for that block and ``x[n]`` the FFE
+input sample ``n`` of block ``u`` (negative ``n`` reaches into blocks
+``u - 1``, ``u - 2`` as in the FFE). Per component, exact:
+
+* ``G_i = Σ (e_i·x_i + e_q·x_q)``, ``G_q = Σ (e_q·x_i - e_i·x_q)``
+* LSB 2^-14, width ``GW = 23 + clog2(ERR_SYMBOLS)`` (27 at 140 lanes, 23
+  at 14 lanes)
+
+The samples come from a delay line (bqk_ram_1r1w, ``DEPTH = D_LMS - 6``)
+written with every block slot. A gradient is valid when the phase tracker
+output of the block is valid (``i_valid`` in cycle ``u + 11``), its FFE
+output was valid (``i_z_valid`` in cycle ``u + 7``), ``i_x_valid`` was high
+for blocks ``u - H .. u`` with ``H = ceil(24/LANES)``, and neither reset was
+asserted in any cycle from ``u - H`` to ``u + 16``. ``o_valid`` shows this
+with the update.
+
+Normalization
+-------------
+
+Power estimate
+~~~~~~~~~~~~~~
+
+The power is measured on lanes 0, 3, 7 and 10 of every block at the FFE
+input that has ``i_x_valid`` high:
+
+* ``w = Σ (x_i² + x_q²)`` over the four lanes (LSB 2^-14, 22 bits)
+* only blocks in slots after the last cycle in which either reset was
+  asserted count
+* the first such block loads ``P = 32·w``
+* every later valid block gives ``P ← P - ((P + 16) >> 5) + w`` (27 bits
+  unsigned)
+
+``P/2^21`` is the mean ``|x|²`` per sample in field units, averaged over
+about 32 blocks. The update made from block ``u`` uses ``P`` after the
+blocks up to ``u + D_LMS - 10`` (that is ``u + 7``).
+
+Reciprocal and gain
+~~~~~~~~~~~~~~~~~~~
+
+* ``P_c = max(P, 2^15)``, which is a mean power of 2^-6 (about 12 dB below
+  the signal at 10 dB CSPR)
+* ``P_n = ERR_SYMBOLS·P_c``
+* ``L`` the position of the leading one of ``P_n`` (``2^L <= P_n < 2^(L+1)``)
+* ``i = (P_n >> (L - 6)) - 64`` (0 to 63)
+* ``T_r[i] = floor(2^19/(129 + 2i) + 1/2)`` (64 entries, 12 bits, from
+  4064 to 2056), so that ``1/P_n ≈ T_r·2^-(12+L)``
+* ``F = floor(T_r·M/2^10 + 1/2)`` with ``M`` from this table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode and order
+     - ``M``
+     - Formula
+   * - DD, either order
+     - 1536
+     - ``1024·B``
+   * - RD, 16-QAM
+     - 931
+     - ``1024·B·2^Q·Es/(2·E|s|⁴)``, ``Es = 10``, ``E|s|⁴ = 132``
+   * - RD, 64-QAM
+     - 847
+     - same with ``Es = 42``, ``E|s|⁴ = 2436``
+
+``B = 1.5`` is the loop gain constant (see Stability). ``M`` is rounded half
+up.
+
+Update
+------
+
+With ``k`` the step exponent of the block (6 to 16) and ``Z = G·F``:
+
+* ``R = L + k - 17`` (4 to 29)
+* ``g = (Z + 2^(R-1)) >> R``
+* ``l = 0`` when ``LEAK_SHIFT = 0``, otherwise ``l = rnd_LS(A)`` with
+  ``LS = LEAK_SHIFT`` and ``A`` the accumulator on ``i_acc`` in the cycle
+  before the update is on the port
+* ``delta = sat28(g - l)``, for I and Q of each tap
+
+The tap bank then makes ``acc ← sat28(acc + delta)``. In real units this is
+``w ← w + 2^-k·B·c·G/(ERR_SYMBOLS·P)`` with ``c = 1`` for DD and the
+per-format constant for RD. The ``A`` used for leakage is the accumulator
+after the events of the cycle two before the update, one update older than
+the value the increment is added to.
+
+``L`` and ``F`` of one update come from the same ``P``.
+
+Write suppression
+~~~~~~~~~~~~~~~~~
+
+The update of block ``u`` is on the port in cycle ``u + 17`` with
+``o_upd_valid`` high, unless one of these holds:
+
+* the gradient is not valid
+* ``FREEZE`` is set for that block (the pipeline runs and the write is
+  dropped)
+* a guard shift was on ``o_shift_valid`` in any of the cycles ``u + 1`` to
+  ``u + 16``
+* a guard shift decision is leaving in cycle ``u + 17`` (the shift is on
+  ``o_shift_valid`` in that cycle, or it was cancelled there by a swap)
+
+A swap in cycle ``u + 17`` discards the update inside the tap bank.
+``o_upd_bank`` is the active bank after the events of cycle ``u``, the bank
+that equalized block ``u``, so the tap bank drops every update computed
+before a swap. Together, an update is written
+only when no swap or shift happened in cycles ``u + 1`` to ``u + 17``.
+
+Settings
+--------
+
+The apply tag is taken with the block on ``i_zc``. Settings take effect for
+the tagged block and every later block:
+
+* ``FORCE_MODE``, ``LMS_MSE_ENTER`` and ``LMS_MSE_EXIT`` in the mode update
+  made from the tagged block
+* ``DEMAP_CTRL.QAM64`` (``i_qam64``) for the errors of the tagged block
+* ``STEP_K``, ``FREEZE`` and ``LEAK_SHIFT`` in the update computed from the
+  tagged block
+* ``GUARD_EN``, ``THRESH`` and ``HOLDOFF`` from the cycle after the tag is
+  on ``i_apply``
+
+The unit keeps its own copy of the pending set taken with the tag, because
+the pending set may change before the tagged update reaches the port.
+``STEP_K`` is used clamped to 6..16 and ``HOLDOFF`` raised to ``D_LMS``.
+After ``i_rst_n`` the settings are the register reset values (``STEP_K =
+10``, ``FREEZE = 0``, ``FORCE_MODE = 0``, ``GUARD_EN = 0``, ``LEAK_SHIFT =
+0``, ``ENTER = 0x066E``, ``EXIT = 0x1027``, ``THRESH = 64``, ``HOLDOFF =
+32``). A soft reset keeps them.
+
+Mode switch
+-----------
+
+The mode changes only in the cycle of a valid block on ``i_zc``, and only
+for the next block:
+
+* ``FORCE_MODE = 1`` gives RD and ``FORCE_MODE = 2`` gives DD
+* otherwise, RD goes to DD when ``i_mse < ENTER``, and DD goes to RD when
+  ``i_mse > EXIT`` (both strict)
+
+Forcing overrides the automatic rule. On return to automatic the mode is
+kept and the rule resumes with the next valid block. ``o_dd_mode`` shows the
+new mode from the cycle after that block, and ``o_mode_change`` is high in
+that cycle when the mode changed. Both resets set RD without a pulse.
+
+Tap guard
+---------
+
+The guard works on the 12-bit taps ``c_t + j·d_t`` of ``i_tap_i``,
+``i_tap_q``, which show the active bank after the events of the cycle two
+before.
+
+* ``E_t = c_t² + d_t²`` (25 bits unsigned)
+* ``N = Σ (t - 12)·E_t`` (signed, 32 bits), ``W = Σ E_t`` (28 bits)
+* ``s = +1`` when ``64·N > THRESH·W``, ``s = -1`` when ``64·N < -THRESH·W``,
+  no shift otherwise
+
+The comparison made from the taps on the ports in cycle ``τ`` uses
+``THRESH`` as set in cycle ``τ + 3`` and is ready in cycle ``τ + 5``. It is
+ready only when neither reset was asserted in cycles ``τ`` to ``τ + 4``. A
+shift is decided in cycle ``τ + 5`` when the comparison gives a side,
+``GUARD_EN`` is set, the hold-off counter is zero, no swap is seen in that
+cycle and ``i_soft_rst`` is low. The shift is on ``o_shift_valid`` in the
+next cycle, so a shift on the port in cycle ``e`` was computed from the taps
+after the events of cycle ``e - 8``.
+
+A swap is seen in the cycle after it happens, by a change of
+``i_active_bank``. ``o_shift_valid`` is the registered decision gated with
+that detection, so a shift presented right after a swap is cancelled. This
+is the only output that is not a register, and the gate is one XOR and one
+AND on registered inputs.
+
+The hold-off counter loads ``HOLDOFF`` when a shift is decided and when a
+swap is seen, and otherwise counts down to zero once per cycle. A second
+shift therefore comes at least ``HOLDOFF + 1`` cycles after the first.
+
+``o_slip`` is high two cycles after a shift was on ``o_shift_valid`` when the
+tap bank applied it (no swap in that cycle) and ``p`` wrapped, that is for
+``s = +1`` with ``p = 0`` and for ``s = -1`` with ``p = 1``, with ``p`` taken
+from ``i_tap_p`` in the cycle after the shift.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - After ``i_rst_n``
+     - After ``i_soft_rst``
+   * - mode
+     - RD
+     - RD
+   * - ``m``
+     - 0
+     - 0
+   * - power estimate
+     - loads from the next valid block
+     - loads from the next valid block
+   * - valid bits, gradients in flight, suppression counter
+     - cleared
+     - cleared
+   * - guard pipeline and hold-off
+     - cleared, hold-off zero
+     - cleared, hold-off zero
+   * - settings
+     - register reset values
+     - kept
+   * - apply tag
+     - cleared
+     - kept moving
+
+While ``i_soft_rst`` is high no update and no shift is made. The first update
+after either reset comes from a block whose delay-line window holds only
+blocks written after the reset.
+
+Stability
+---------
+
+The normalization makes the loop gain per block of a tap mode with
+eigenvalue ``λ`` equal to ``g = B·2^-k·λ/P``, independent of the CSPR, the
+lane count and the QAM order. We divide by ``ERR_SYMBOLS`` so that the gain
+per block is the same at 14 and 140 lanes. Because ``D_LMS`` is counted in
+blocks, the stability limit is then the same at both lane counts.
+
+With the samples at T/2 the signal fills half the band, so the largest
+eigenvalue of a 25-tap window is twice the mean ``P``. We computed it as
+2.00 without noise and 1.99 at 20 dB SNR for raised-cosine roll-offs of
+0.05, 0.1 and 0.2. Noise and residual beat interference at 6 dB CSPR lower
+the ratio further, so the in-band gain is ``g_in = 2·B·2^-k`` at both CSPRs.
+An RD error scaled by a constant ``c`` has ``c·2·E|s|⁴/Es`` times the DD
+gain along the gain of the whole tap vector and ``c·Es`` times it in every
+other mode. The constants ``M`` set ``c = Es/(2·E|s|⁴)``, so the largest RD
+gain equals the DD gain and the other RD modes are slower by
+``Es²/(2·E|s|⁴)`` (0.38 for 16-QAM, 0.36 for 64-QAM).
+
+A mode with a loop delay of ``D`` blocks obeys
+``v(n+1) = v(n) - g·v(n+1-D)``, which is stable for
+``g < 2·sin(π/(2(2D-1)))``. At ``D_LMS = 17`` the limit is 0.0952 (we
+found the same value from the roots of ``z^D - z^(D-1) + g``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``k``
+     - Mean gain ``B·2^-k``
+     - In-band gain
+     - Fraction of the limit
+     - Gain margin
+   * - 6
+     - 0.0234
+     - 0.0469
+     - 0.49
+     - 2.0
+   * - 7
+     - 0.0117
+     - 0.0234
+     - 0.25
+     - 4.1
+   * - 8
+     - 0.00586
+     - 0.0117
+     - 0.12
+     - 8.1
+   * - 9
+     - 0.00293
+     - 0.00586
+     - 0.062
+     - 16
+   * - 10
+     - 0.00146
+     - 0.00293
+     - 0.031
+     - 32
+   * - 11 to 16
+     - 7.3e-4 to 2.3e-5
+     - 1.5e-3 to 4.6e-5
+     - 0.015 to 0.0005
+     - 65 to 2080
+
+The table holds at 10 dB and at 6 dB CSPR, because ``P`` is measured. It is
+a computation on the mean loop and was not checked by simulation of the
+whole receiver.
+
+The excess MSE from gradient noise is about ``25·B·2^-k/(2·ERR_SYMBOLS)``:
+3 % at ``k = 6`` with 140 lanes and 29 % with 14 lanes, and below 2 % for
+``k >= 10`` at both.
+
+Convergence at ``k = 10``: an in-band excess of ``X`` times the steady-state
+MSE falls to the 1 dB target in ``ln(X/0.259)/(2·g_in) + D_LMS`` blocks.
+From 3, 5, 6 and 10 dB above steady state this is 247, 379, 434 and 623
+blocks (17,300, 26,500, 30,400 and 43,600 symbols). The 30,000-symbol target
+is therefore met from preloaded taps whose initial MSE is at most about 5.9
+dB above steady state. A preload at a random sampling phase can start up to
+about 13 dB above, so firmware must pick the preload closest in sampling
+phase (for example the best by MSE of four tap sets spaced T/8). A larger
+``B`` would trade the k = 6 margin for this, and we kept k = 6 at half the
+limit.

@@ -1,0 +1,536 @@
+// Delayed block LMS engine with RD/DD mode control and tap guard.
+module bqk_lms
+  import bqk_pkg::*;
+#(
+    parameter int unsigned LANES       = 140,
+    parameter int unsigned FFE_LATENCY = 7,
+    parameter int unsigned CPR_LATENCY = 4
+) (
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic                                         i_soft_rst,
+    input  logic                                         i_x_valid,
+    input  logic     [         LANES-1:0][  FIELD_W-1:0] i_x_i,
+    input  logic     [         LANES-1:0][  FIELD_W-1:0] i_x_q,
+    input  logic                                         i_z_valid,
+    input  logic                                         i_z_p,
+    input  logic     [symbols(LANES)-1:0][   SOFT_W-1:0] i_z_i,
+    input  logic     [symbols(LANES)-1:0][   SOFT_W-1:0] i_z_q,
+    input  logic                                         i_valid,
+    input  logic                                         i_apply,
+    input  logic     [symbols(LANES)-1:0][   SOFT_W-1:0] i_zc_i,
+    input  logic     [symbols(LANES)-1:0][   SOFT_W-1:0] i_zc_q,
+    input  logic     [       PHASE_W-1:0]                i_theta,
+    input  logic                                         i_qam64,
+    input  logic     [         MSE_W-1:0]                i_mse,
+    input  lms_cfg_t                                     i_cfg,
+    input  logic                                         i_active_bank,
+    input  logic     [      FFE_TAPS-1:0][TAP_ACC_W-1:0] i_acc_i,
+    input  logic     [      FFE_TAPS-1:0][TAP_ACC_W-1:0] i_acc_q,
+    input  logic     [      FFE_TAPS-1:0][    TAP_W-1:0] i_tap_i,
+    input  logic     [      FFE_TAPS-1:0][    TAP_W-1:0] i_tap_q,
+    input  logic                                         i_tap_p,
+    output logic                                         o_upd_valid,
+    output logic                                         o_upd_bank,
+    output logic     [      FFE_TAPS-1:0][TAP_ACC_W-1:0] o_upd_delta_i,
+    output logic     [      FFE_TAPS-1:0][TAP_ACC_W-1:0] o_upd_delta_q,
+    output logic                                         o_shift_valid,
+    output logic                                         o_shift_dir,
+    output logic                                         o_valid,
+    output logic                                         o_apply,
+    output logic                                         o_dd_mode,
+    output logic                                         o_mode_change,
+    output logic                                         o_slip
+);
+
+  localparam int unsigned ERRORS = err_symbols(LANES);
+  localparam int unsigned D_LMS = 17;  // loop delay in blocks
+  localparam int unsigned CORE_LATENCY = 6;
+  localparam int PAD = int'(D_LMS) - int'(FFE_LATENCY + CPR_LATENCY + CORE_LATENCY);
+  localparam int unsigned PAD_STAGES = (PAD > 0) ? PAD : 0;
+  localparam int unsigned DEPTH = D_LMS - 6;
+  localparam int unsigned HIST = (FFE_TAPS - 1 + LANES - 1) / LANES;
+  localparam int unsigned Z_STAGES = (CPR_LATENCY > 1) ? CPR_LATENCY - 1 : 1;
+  localparam int unsigned PHASES = 7;
+  localparam int unsigned SUPPRESS_W = $clog2(D_LMS);
+
+  // SETTINGS RESET VALUES
+  localparam logic [4:0] STEP_RESET = 5'd10;
+  localparam logic [MSE_W-1:0] ENTER_RESET = 16'h066e;
+  localparam logic [MSE_W-1:0] EXIT_RESET = 16'h1027;
+  localparam logic [7:0] THRESH_RESET = 8'd64;
+  localparam logic [HOLDOFF_W-1:0] HOLDOFF_RESET = 8'd32;
+
+  typedef struct packed {
+    logic [4:0] step_k;
+    logic       freeze;
+    logic [4:0] leak_shift;
+  } update_cfg_t;
+
+  // LOOP DELAY BUDGET
+  if (PAD < 0) begin : g_delay_over
+    $error("FFE and phase tracker latencies exceed the LMS loop delay");
+  end
+
+  if (CPR_LATENCY < 2) begin : g_cpr_too_short
+    $error("the radius-directed error needs a phase tracker latency of 2 or more");
+  end
+
+  // SAMPLE SIDE
+  logic [LANES-1:0][FIELD_W-1:0] x_i_r;
+  logic [LANES-1:0][FIELD_W-1:0] x_q_r;
+  logic x_valid_r;
+  logic [$clog2(HIST+1)-1:0] run_r;
+  logic window_ok;
+  logic [DEPTH-1:0] side_ok_r;  // window valid per slot
+  logic [DEPTH-1:0] side_bank_r;  // bank that equalized the slot
+
+  always_ff @(posedge i_clk) begin
+    x_i_r <= i_x_i;
+    x_q_r <= i_x_q;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      x_valid_r <= 1'b0;
+      run_r     <= '0;
+      side_ok_r <= '0;
+    end else begin
+      x_valid_r <= i_x_valid;
+      if (!x_valid_r) begin
+        run_r <= '0;
+      end else if (run_r != $bits(run_r)'(HIST)) begin
+        run_r <= run_r + 1'b1;
+      end
+      side_ok_r <= {side_ok_r[DEPTH-2:0], window_ok};
+    end
+  end
+
+  assign window_ok = x_valid_r && (run_r == $bits(run_r)'(HIST));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      side_bank_r <= '0;
+    end else begin
+      side_bank_r <= {side_bank_r[DEPTH-2:0], i_active_bank};
+    end
+  end
+
+  // ERROR SYMBOL PHASE
+  logic [2:0] phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      phase_r <= '0;
+    end else if (i_z_valid) begin
+      phase_r <= (phase_r == 3'(PHASES - 1)) ? '0 : phase_r + 1'b1;
+    end
+  end
+
+  // FFE OUTPUT SELECT AND DELAY
+  logic [Z_STAGES-1:0][ERRORS-1:0][SOFT_W-1:0] zd_i_r;
+  logic [Z_STAGES-1:0][ERRORS-1:0][SOFT_W-1:0] zd_q_r;
+  logic [Z_STAGES-1:0] zd_valid_r;
+  logic [Z_STAGES-1:0] zd_p_r;
+  logic [Z_STAGES-1:0][2:0] zd_phase_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < ERRORS; i++) begin
+      for (int k = 0; k < PHASES; k++) begin
+        if (phase_r == 3'(k)) begin
+          zd_i_r[0][i] <= i_z_i[PHASES*i+k];
+          zd_q_r[0][i] <= i_z_q[PHASES*i+k];
+        end
+      end
+    end
+    zd_p_r[0]     <= i_z_p;
+    zd_phase_r[0] <= phase_r;
+    for (int s = 1; s < Z_STAGES; s++) begin
+      zd_i_r[s]     <= zd_i_r[s-1];
+      zd_q_r[s]     <= zd_q_r[s-1];
+      zd_p_r[s]     <= zd_p_r[s-1];
+      zd_phase_r[s] <= zd_phase_r[s-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      zd_valid_r <= '0;
+    end else begin
+      zd_valid_r <= Z_STAGES'({zd_valid_r, i_z_valid});
+    end
+  end
+
+  // BLOCK AT THE PHASE TRACKER OUTPUT
+  logic                          at_valid_r;
+  logic                          at_p_r;
+  logic [       2:0]             at_phase_r;
+  logic [ERRORS-1:0][SOFT_W-1:0] zc_sel_i;
+  logic [ERRORS-1:0][SOFT_W-1:0] zc_sel_q;
+
+  always_ff @(posedge i_clk) begin
+    at_p_r     <= zd_p_r[Z_STAGES-1];
+    at_phase_r <= zd_phase_r[Z_STAGES-1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      at_valid_r <= 1'b0;
+    end else begin
+      at_valid_r <= zd_valid_r[Z_STAGES-1];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ERRORS; i++) begin
+      zc_sel_i[i] = i_zc_i[PHASES*i];
+      zc_sel_q[i] = i_zc_q[PHASES*i];
+      for (int k = 1; k < PHASES; k++) begin
+        if (at_phase_r == 3'(k)) begin
+          zc_sel_i[i] = i_zc_i[PHASES*i+k];
+          zc_sel_q[i] = i_zc_q[PHASES*i+k];
+        end
+      end
+    end
+  end
+
+  // SETTINGS
+  update_cfg_t update_cfg_r;
+  logic [1:0] force_r;
+  logic [MSE_W-1:0] enter_r;
+  logic [MSE_W-1:0] exit_r;
+  logic guard_en_r;
+  logic [7:0] thresh_r;
+  logic [HOLDOFF_W-1:0] holdoff_set_r;
+  logic [1:0] force_mode;
+  logic [MSE_W-1:0] enter_level;
+  logic [MSE_W-1:0] exit_level;
+  logic qam64_r;
+  logic block_qam64;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      update_cfg_r  <= '{step_k: STEP_RESET, freeze: 1'b0, leak_shift: 5'd0};
+      force_r       <= FORCE_AUTO;
+      enter_r       <= ENTER_RESET;
+      exit_r        <= EXIT_RESET;
+      guard_en_r    <= 1'b0;
+      thresh_r      <= THRESH_RESET;
+      holdoff_set_r <= HOLDOFF_RESET;
+      qam64_r       <= 1'b0;
+    end else if (i_apply) begin
+      update_cfg_r <= '{
+          step_k: i_cfg.step_k,
+          freeze: i_cfg.freeze,
+          leak_shift: i_cfg.leak_shift
+      };
+      force_r <= i_cfg.force_mode;
+      enter_r <= i_cfg.mse_enter;
+      exit_r <= i_cfg.mse_exit;
+      guard_en_r <= i_cfg.guard_en;
+      thresh_r <= i_cfg.guard_thresh;
+      holdoff_set_r <= (i_cfg.guard_holdoff < HOLDOFF_W'(D_LMS)) ? HOLDOFF_W'(D_LMS)
+          : i_cfg.guard_holdoff;
+      qam64_r <= i_qam64;
+    end
+  end
+
+  assign force_mode  = i_apply ? i_cfg.force_mode : force_r;
+  assign enter_level = i_apply ? i_cfg.mse_enter : enter_r;
+  assign exit_level  = i_apply ? i_cfg.mse_exit : exit_r;
+  assign block_qam64 = i_apply ? i_qam64 : qam64_r;
+
+  // MODE SWITCH
+  logic dd_r;
+  logic mode_change_r;
+  logic dd_nxt;
+
+  always_comb begin
+    case (force_mode)
+      FORCE_RD: dd_nxt = 1'b0;
+      FORCE_DD: dd_nxt = 1'b1;
+      default:  dd_nxt = dd_r ? !(i_mse > exit_level) : (i_mse < enter_level);
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      dd_r          <= 1'b0;
+      mode_change_r <= 1'b0;
+    end else begin
+      mode_change_r <= i_valid && (dd_nxt != dd_r);
+      if (i_valid) begin
+        dd_r <= dd_nxt;
+      end
+    end
+  end
+
+  assign o_dd_mode     = dd_r;
+  assign o_mode_change = mode_change_r;
+
+  // ERRORS
+  logic [ERRORS-1:0][SOFT_W-1:0] err_i;
+  logic [ERRORS-1:0][SOFT_W-1:0] err_q;
+
+  bqk_lms_error #(
+      .ERRORS(ERRORS)
+  ) u_error (
+      .i_clk    (i_clk),
+      .i_z_i    (zd_i_r[Z_STAGES-1]),
+      .i_z_q    (zd_q_r[Z_STAGES-1]),
+      .i_zc_i   (zc_sel_i),
+      .i_zc_q   (zc_sel_q),
+      .i_theta  (i_theta),
+      .i_qam64  (block_qam64),
+      .i_dd_mode(dd_r),
+      .o_e_i    (err_i),
+      .o_e_q    (err_q)
+  );
+
+  // BLOCK CONTROL AFTER THE ERROR INPUT
+  localparam int unsigned INFO_W = 6;  // dd, qam64, offset
+
+  logic blk_valid_r;
+  logic blk_apply_r;
+  logic [INFO_W-1:0] blk_info_r;
+
+  always_ff @(posedge i_clk) begin
+    blk_info_r <= {dd_r, block_qam64, {at_phase_r, 1'b0} + {3'd0, at_p_r}};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      blk_valid_r <= 1'b0;
+    end else begin
+      blk_valid_r <= i_valid && at_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blk_apply_r <= 1'b0;
+    end else begin
+      blk_apply_r <= i_apply;
+    end
+  end
+
+  // PAD TO THE LOOP DELAY
+  logic pad_valid;
+  logic pad_apply;
+  logic [INFO_W-1:0] pad_info;
+  logic [ERRORS-1:0][SOFT_W-1:0] err_pad_i;
+  logic [ERRORS-1:0][SOFT_W-1:0] err_pad_q;
+
+  if (PAD_STAGES == 0) begin : g_no_pad
+    assign pad_valid = blk_valid_r;
+    assign pad_apply = blk_apply_r;
+    assign pad_info  = blk_info_r;
+    assign err_pad_i = err_i;
+    assign err_pad_q = err_q;
+  end else begin : g_pad
+    logic [PAD_STAGES-1:0] valid_r;
+    logic [PAD_STAGES-1:0] apply_r;
+    logic [PAD_STAGES-1:0][INFO_W-1:0] info_r;
+    logic [PAD_STAGES-1:0][ERRORS-1:0][SOFT_W-1:0] err_i_r;
+    logic [PAD_STAGES-1:0][ERRORS-1:0][SOFT_W-1:0] err_q_r;
+
+    always_ff @(posedge i_clk) begin
+      info_r  <= $bits(info_r)'({info_r, blk_info_r});
+      err_i_r <= $bits(err_i_r)'({err_i_r, err_i});
+      err_q_r <= $bits(err_q_r)'({err_q_r, err_q});
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_soft_rst) begin
+        valid_r <= '0;
+      end else begin
+        valid_r <= PAD_STAGES'({valid_r, blk_valid_r});
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        apply_r <= '0;
+      end else begin
+        apply_r <= PAD_STAGES'({apply_r, blk_apply_r});
+      end
+    end
+
+    assign pad_valid = valid_r[PAD_STAGES-1];
+    assign pad_apply = apply_r[PAD_STAGES-1];
+    assign pad_info  = info_r[PAD_STAGES-1];
+    assign err_pad_i = err_i_r[PAD_STAGES-1];
+    assign err_pad_q = err_q_r[PAD_STAGES-1];
+  end
+
+  // GRADIENT AND UPDATE
+  logic [12:0] gain_dd;
+  logic [12:0] gain_rd16;
+  logic [12:0] gain_rd64;
+  logic [5:0] lead;
+  logic suppress;
+
+  bqk_lms_power #(
+      .LANES(LANES)
+  ) u_power (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_soft_rst (i_soft_rst),
+      .i_valid    (x_valid_r),
+      .i_x_i      (x_i_r),
+      .i_x_q      (x_q_r),
+      .o_gain_dd  (gain_dd),
+      .o_gain_rd16(gain_rd16),
+      .o_gain_rd64(gain_rd64),
+      .o_lead     (lead)
+  );
+
+  bqk_lms_gradient #(
+      .LANES(LANES),
+      .DEPTH(DEPTH)
+  ) u_gradient (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_soft_rst  (i_soft_rst),
+      .i_x_i       (x_i_r),
+      .i_x_q       (x_q_r),
+      .i_valid     (pad_valid && side_ok_r[DEPTH-1]),
+      .i_apply     (pad_apply),
+      .i_dd_mode   (pad_info[5]),
+      .i_qam64     (pad_info[4]),
+      .i_bank      (side_bank_r[DEPTH-1]),
+      .i_offset    (pad_info[3:0]),
+      .i_e_i       (err_pad_i),
+      .i_e_q       (err_pad_q),
+      .i_gain_dd   (gain_dd),
+      .i_gain_rd16 (gain_rd16),
+      .i_gain_rd64 (gain_rd64),
+      .i_lead      (lead),
+      .i_step_k    (update_cfg_r.step_k),
+      .i_freeze    (update_cfg_r.freeze),
+      .i_leak_shift(update_cfg_r.leak_shift),
+      .i_acc_i     (i_acc_i),
+      .i_acc_q     (i_acc_q),
+      .i_suppress  (suppress),
+      .o_upd_valid (o_upd_valid),
+      .o_upd_bank  (o_upd_bank),
+      .o_delta_i   (o_upd_delta_i),
+      .o_delta_q   (o_upd_delta_q),
+      .o_valid     (o_valid),
+      .o_apply     (o_apply)
+  );
+
+  // TAP GUARD
+  logic guard_ready;
+  logic guard_late;
+  logic guard_early;
+  logic bank_seen_r;
+  logic swap_seen;
+  logic [HOLDOFF_W-1:0] holdoff_r;
+  logic decide;
+  logic shift_r;
+  logic shift_dir_r;
+  logic shown_r;
+  logic shown_dir_r;
+  logic slip_r;
+  logic [SUPPRESS_W-1:0] suppress_r;
+
+  bqk_lms_guard u_guard (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_soft_rst(i_soft_rst),
+      .i_tap_i   (i_tap_i),
+      .i_tap_q   (i_tap_q),
+      .i_thresh  (thresh_r),
+      .o_ready   (guard_ready),
+      .o_late    (guard_late),
+      .o_early   (guard_early)
+  );
+
+  assign swap_seen = i_active_bank != bank_seen_r;
+  assign decide = guard_ready && (guard_late || guard_early) && guard_en_r
+      && (holdoff_r == '0) && !swap_seen && !i_soft_rst;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_seen_r <= 1'b0;
+    end else begin
+      bank_seen_r <= i_active_bank;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      holdoff_r <= '0;
+    end else if (decide || swap_seen) begin
+      holdoff_r <= holdoff_set_r;
+    end else if (holdoff_r != '0) begin
+      holdoff_r <= holdoff_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shift_r     <= 1'b0;
+      shift_dir_r <= 1'b0;
+      shown_r     <= 1'b0;
+      shown_dir_r <= 1'b0;
+      slip_r      <= 1'b0;
+    end else begin
+      shift_r     <= decide;
+      shift_dir_r <= !guard_late;
+      shown_r     <= o_shift_valid;
+      shown_dir_r <= shift_dir_r;
+      slip_r      <= shown_r && !swap_seen && (shown_dir_r == i_tap_p);
+    end
+  end
+
+  // Drop a shift that leaves in the cycle after a swap. It was computed from
+  // the old bank, and the bank shows the swap only one cycle late.
+  assign o_shift_valid = shift_r && !swap_seen;
+  assign o_shift_dir   = shift_dir_r;
+  assign o_slip        = slip_r;
+
+  // UPDATES IN FLIGHT AT A SHIFT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      suppress_r <= '0;
+    end else if (o_shift_valid) begin
+      suppress_r <= SUPPRESS_W'(D_LMS - 2);
+    end else if (suppress_r != '0) begin
+      suppress_r <= suppress_r - 1'b1;
+    end
+  end
+
+  assign suppress = decide || o_shift_valid || (suppress_r != '0);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (LANES % 14 == 0)
+    else $error("LANES must be a multiple of 14");
+  end
+
+  a_control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_upd_valid, o_shift_valid, o_dd_mode, o_mode_change, o_slip, o_valid, o_apply}
+  ));
+
+  a_ffe_before_cpr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst) i_valid |-> at_valid_r);
+
+  a_no_update_with_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_shift_valid |-> !o_upd_valid);
+
+  a_shift_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      o_shift_valid |=> !o_shift_valid [* D_LMS]);
+
+  a_slip_after_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip |-> $past(o_shift_valid, 2));
+
+  a_mode_change_on_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_change |-> $past(i_valid));
+`endif
+
+endmodule

@@ -1,0 +1,206 @@
+// Radius-directed and decision-directed errors of the LMS error symbols.
+module bqk_lms_error
+  import bqk_pkg::*;
+#(
+    parameter int unsigned ERRORS = 10
+) (
+    input  logic                           i_clk,
+    input  logic [ ERRORS-1:0][SOFT_W-1:0] i_z_i,      // one cycle ahead of i_zc
+    input  logic [ ERRORS-1:0][SOFT_W-1:0] i_z_q,
+    input  logic [ ERRORS-1:0][SOFT_W-1:0] i_zc_i,
+    input  logic [ ERRORS-1:0][SOFT_W-1:0] i_zc_q,
+    input  logic [PHASE_W-1:0]             i_theta,
+    input  logic                           i_qam64,
+    input  logic                           i_dd_mode,
+    output logic [ ERRORS-1:0][SOFT_W-1:0] o_e_i,      // two cycles after i_zc
+    output logic [ ERRORS-1:0][SOFT_W-1:0] o_e_q
+);
+
+  localparam int unsigned SQ_W = 2 * SOFT_W;  // a^2 + b^2, unsigned
+  localparam int unsigned RADIUS_W = 14;  // R^2 - |z|^2, signed 7.7
+  localparam int unsigned RD_PROD_W = SOFT_W + RADIUS_W;
+  localparam int unsigned TRIG_W = 14;  // cosine and sine, signed 1.12
+  localparam int unsigned DEC_W = 4;  // decision level, signed
+  localparam int unsigned ROT_W = TRIG_W + 4;  // d_i C - d_q S, exact
+  localparam int unsigned ROT_SHIFT = 5;  // 2^-12 down to 2^-7
+  localparam int unsigned RD_SHIFT_16 = 11;  // 7 + Q for 16-QAM
+  localparam int unsigned RD_SHIFT_64 = 13;  // 7 + Q for 64-QAM
+
+  function automatic logic signed [SOFT_W-1:0] sat_soft(input logic signed [RD_PROD_W:0] value);
+    if (value > (RD_PROD_W + 1)'(2 ** (SOFT_W - 1) - 1)) return SOFT_W'(2 ** (SOFT_W - 1) - 1);
+    if (value < -$signed((RD_PROD_W + 1)'(2 ** (SOFT_W - 1)))) return SOFT_W'(2 ** (SOFT_W - 1));
+    return value[SOFT_W-1:0];
+  endfunction
+
+  // Level from the bits above the 2^1 weight, so boundaries go up
+  function automatic logic signed [DEC_W-1:0] decide(input logic signed [DEC_W-1:0] upper,
+                                                     input logic qam64);
+    logic signed [DEC_W:0] level;
+    logic signed [DEC_W:0] limit;
+    level = (DEC_W + 1)'(upper) * 2 + 1;
+    limit = qam64 ? 5'sd7 : 5'sd3;
+    if (level > limit) return DEC_W'(limit);
+    if (level < -limit) return DEC_W'(-limit);
+    return level[DEC_W-1:0];
+  endfunction
+
+  // Odd level times a trig value with shifts and adds
+  function automatic logic signed [ROT_W-1:0] scale(input logic signed [DEC_W-1:0] level,
+                                                    input logic signed [TRIG_W-1:0] trig);
+    logic signed [ROT_W-1:0] value;
+    logic signed [ROT_W-1:0] magnitude;
+    value = ROT_W'(trig);
+    case (level < 0 ? -level : level)
+      4'sd1:   magnitude = value;
+      4'sd3:   magnitude = (value <<< 1) + value;
+      4'sd5:   magnitude = (value <<< 2) + value;
+      default: magnitude = (value <<< 3) - value;
+    endcase
+    return (level < 0) ? -magnitude : magnitude;
+  endfunction
+
+  // RING SQUARES, ONE CYCLE AHEAD
+  logic [ERRORS-1:0][  SQ_W-1:0] square_r;
+  logic [ERRORS-1:0][SOFT_W-1:0] ring_a_r;
+  logic [ERRORS-1:0][SOFT_W-1:0] ring_b_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < ERRORS; i++) begin
+      logic signed [SQ_W-1:0] wide_a;
+      logic signed [SQ_W-1:0] wide_b;
+      wide_a = SQ_W'($signed(i_z_i[i]));
+      wide_b = SQ_W'($signed(i_z_q[i]));
+      square_r[i] <= wide_a * wide_a + wide_b * wide_b;
+      ring_a_r[i] <= i_z_i[i];
+      ring_b_r[i] <= i_z_q[i];
+    end
+  end
+
+  // NEAREST RING AND RADIAL DIFFERENCE
+  logic [ERRORS-1:0][RADIUS_W-1:0] radial_r;
+  logic [ERRORS-1:0][SOFT_W-1:0] radial_a_r;
+  logic [ERRORS-1:0][SOFT_W-1:0] radial_b_r;
+  logic radial_qam64_r;
+
+  function automatic logic [6:0] nearest_ring(input logic [SQ_W-1:0] square, input logic qam64);
+    logic [SQ_W-1:0] unit;
+    unit = SQ_W'(1) << 14;
+    if (!qam64) begin
+      if (square < 6 * unit) return 7'd2;
+      if (square < 14 * unit) return 7'd10;
+      return 7'd18;
+    end
+    if (square < 6 * unit) return 7'd2;
+    if (square < 14 * unit) return 7'd10;
+    if (square < 22 * unit) return 7'd18;
+    if (square < 30 * unit) return 7'd26;
+    if (square < 42 * unit) return 7'd34;
+    if (square < 54 * unit) return 7'd50;
+    if (square < 66 * unit) return 7'd58;
+    if (square < 86 * unit) return 7'd74;
+    return 7'd98;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < ERRORS; i++) begin
+      logic signed [  SQ_W:0] difference;
+      logic signed [SQ_W-7:0] scaled;
+      difference = $signed({1'b0, SQ_W'(nearest_ring(square_r[i], i_qam64)) << 14}) +
+          (SQ_W + 1)'(64) - $signed({1'b0, square_r[i]});
+      scaled = (SQ_W - 6)'(difference >>> 7);
+      if (scaled > (SQ_W - 6)'(2 ** (RADIUS_W - 1) - 1)) begin
+        radial_r[i] <= RADIUS_W'(2 ** (RADIUS_W - 1) - 1);
+      end else if (scaled < -$signed((SQ_W - 6)'(2 ** (RADIUS_W - 1)))) begin
+        radial_r[i] <= RADIUS_W'(2 ** (RADIUS_W - 1));
+      end else begin
+        radial_r[i] <= scaled[RADIUS_W-1:0];
+      end
+    end
+    radial_a_r <= ring_a_r;
+    radial_b_r <= ring_b_r;
+    radial_qam64_r <= i_qam64;
+  end
+
+  // DECISIONS AND TRIG TABLE
+  logic [10:0] sine_index;
+  logic [10:0] cosine_index;
+  logic [12:0] sine_value;
+  logic [12:0] cosine_value;
+  logic [ERRORS-1:0][DEC_W-1:0] dec_i_r;
+  logic [ERRORS-1:0][DEC_W-1:0] dec_q_r;
+  logic signed [TRIG_W-1:0] cosine_r;
+  logic signed [TRIG_W-1:0] sine_r;
+  logic dd_mode_r;
+
+  assign sine_index   = {1'b0, i_theta[9:0]};
+  assign cosine_index = 11'd1024 - sine_index;
+
+  bqk_cpr_sin_table u_sine (
+      .i_index(sine_index),
+      .o_value(sine_value)
+  );
+
+  bqk_cpr_sin_table u_cosine (
+      .i_index(cosine_index),
+      .o_value(cosine_value)
+  );
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < ERRORS; i++) begin
+      dec_i_r[i] <= decide(i_zc_i[i][SOFT_W-1:SOFT_W-DEC_W], i_qam64);
+      dec_q_r[i] <= decide(i_zc_q[i][SOFT_W-1:SOFT_W-DEC_W], i_qam64);
+    end
+    case (i_theta[11:10])
+      2'd0: begin
+        cosine_r <= TRIG_W'(cosine_value);
+        sine_r   <= TRIG_W'(sine_value);
+      end
+      2'd1: begin
+        cosine_r <= -TRIG_W'(sine_value);
+        sine_r   <= TRIG_W'(cosine_value);
+      end
+      2'd2: begin
+        cosine_r <= -TRIG_W'(cosine_value);
+        sine_r   <= -TRIG_W'(sine_value);
+      end
+      default: begin
+        cosine_r <= TRIG_W'(sine_value);
+        sine_r   <= -TRIG_W'(cosine_value);
+      end
+    endcase
+    dd_mode_r <= i_dd_mode;
+  end
+
+  // ERROR OF THE MODE IN USE
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < ERRORS; i++) begin
+      logic signed [ROT_W+1:0] rotated_i;
+      logic signed [ROT_W+1:0] rotated_q;
+      logic signed [RD_PROD_W-1:0] product_i;
+      logic signed [RD_PROD_W-1:0] product_q;
+      logic signed [RD_PROD_W:0] radial_i;
+      logic signed [RD_PROD_W:0] radial_q;
+      logic [4:0] shift;
+
+      rotated_i = (ROT_W + 2)'(scale(dec_i_r[i], cosine_r)) - (ROT_W + 2)'(scale(dec_q_r[i], sine_r)
+          ) + (ROT_W + 2)'(16) - ((ROT_W + 2)'($signed(radial_a_r[i])) <<< ROT_SHIFT);
+      rotated_q = (ROT_W + 2)'(scale(dec_i_r[i], sine_r)) + (ROT_W + 2)'(scale(dec_q_r[i], cosine_r)
+          ) + (ROT_W + 2)'(16) - ((ROT_W + 2)'($signed(radial_b_r[i])) <<< ROT_SHIFT);
+
+      product_i = $signed(radial_a_r[i]) * $signed(radial_r[i]);
+      product_q = $signed(radial_b_r[i]) * $signed(radial_r[i]);
+      shift = radial_qam64_r ? 5'(RD_SHIFT_64) : 5'(RD_SHIFT_16);
+      radial_i = ((RD_PROD_W + 1)'(product_i) + ((RD_PROD_W + 1)'(1) <<< (shift - 1))) >>> shift;
+      radial_q = ((RD_PROD_W + 1)'(product_q) + ((RD_PROD_W + 1)'(1) <<< (shift - 1))) >>> shift;
+
+      if (dd_mode_r) begin
+        o_e_i[i] <= sat_soft((RD_PROD_W + 1)'(rotated_i >>> ROT_SHIFT));
+        o_e_q[i] <= sat_soft((RD_PROD_W + 1)'(rotated_q >>> ROT_SHIFT));
+      end else begin
+        o_e_i[i] <= sat_soft(radial_i);
+        o_e_q[i] <= sat_soft(radial_q);
+      end
+    end
+  end
+
+endmodule

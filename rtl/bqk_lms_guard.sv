@@ -1,0 +1,109 @@
+// Centre-of-mass test of the active taps for the tap guard.
+module bqk_lms_guard
+  import bqk_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_soft_rst,
+    input  logic [FFE_TAPS-1:0][TAP_W-1:0] i_tap_i,
+    input  logic [FFE_TAPS-1:0][TAP_W-1:0] i_tap_q,
+    input  logic [         7:0]            i_thresh,    // samples, unsigned 2.6
+    output logic                           o_ready,
+    output logic                           o_late,      // centre past +THRESH, s = +1
+    output logic                           o_early      // centre past -THRESH, s = -1
+);
+
+  localparam int unsigned CENTRE = FFE_TAPS / 2;
+  localparam int unsigned GROUPS = 5;
+  localparam int unsigned GROUP_TAPS = FFE_TAPS / GROUPS;
+  localparam int unsigned ENERGY_W = 2 * TAP_W + 1;
+  localparam int unsigned TOTAL_W = ENERGY_W + $clog2(FFE_TAPS);
+  localparam int unsigned MOMENT_W = 32;
+  localparam int unsigned SCALE_W = MOMENT_W + 7;  // 64 N, and THRESH W
+  localparam int unsigned STAGES = 5;
+
+  // TAP ENERGY
+  logic [FFE_TAPS-1:0][ENERGY_W-1:0] energy_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < FFE_TAPS; t++) begin
+      logic signed [ENERGY_W-1:0] wide_i;
+      logic signed [ENERGY_W-1:0] wide_q;
+      wide_i = ENERGY_W'($signed(i_tap_i[t]));
+      wide_q = ENERGY_W'($signed(i_tap_q[t]));
+      energy_r[t] <= wide_i * wide_i + wide_q * wide_q;
+    end
+  end
+
+  // GROUP SUMS
+  logic [GROUPS-1:0][ TOTAL_W-1:0] group_total_r;
+  logic [GROUPS-1:0][MOMENT_W-1:0] group_moment_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      logic [TOTAL_W-1:0] total;
+      logic signed [MOMENT_W-1:0] moment;
+      total  = '0;
+      moment = '0;
+      for (int n = 0; n < GROUP_TAPS; n++) begin
+        int t;
+        t = g * GROUP_TAPS + n;
+        total = total + TOTAL_W'(energy_r[t]);
+        moment = moment + (t - int'(CENTRE)) * $signed(MOMENT_W'(energy_r[t]));
+      end
+      group_total_r[g]  <= total;
+      group_moment_r[g] <= moment;
+    end
+  end
+
+  // TOTALS
+  logic [ TOTAL_W-1:0] total_r;
+  logic [MOMENT_W-1:0] moment_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [TOTAL_W-1:0] total;
+    logic signed [MOMENT_W-1:0] moment;
+    total  = '0;
+    moment = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      total  = total + group_total_r[g];
+      moment = moment + $signed(group_moment_r[g]);
+    end
+    total_r  <= total;
+    moment_r <= moment;
+  end
+
+  // CROSS-MULTIPLY
+  logic [SCALE_W-2:0] bound_r;  // non-negative
+  logic [SCALE_W-1:0] scaled_moment_r;
+
+  always_ff @(posedge i_clk) begin
+    bound_r         <= (SCALE_W - 1)'(total_r) * (SCALE_W - 1)'(i_thresh);
+    scaled_moment_r <= SCALE_W'($signed(moment_r)) <<< 6;
+  end
+
+  // COMPARE
+  logic [STAGES-1:0] ready_r;
+
+  always_ff @(posedge i_clk) begin
+    o_late  <= $signed(scaled_moment_r) > $signed({1'b0, bound_r});
+    o_early <= $signed(scaled_moment_r) < -$signed({1'b0, bound_r});
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      ready_r <= '0;
+    end else begin
+      ready_r <= {ready_r[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign o_ready = ready_r[STAGES-1];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> !(o_late && o_early));
+`endif
+
+endmodule

@@ -1,0 +1,144 @@
+// Signal power estimate and the LMS normalization factors.
+module bqk_lms_power
+  import bqk_pkg::*;
+#(
+    parameter int unsigned LANES = 140
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_soft_rst,
+    input  logic                          i_valid,
+    input  logic [LANES-1:0][FIELD_W-1:0] i_x_i,
+    input  logic [LANES-1:0][FIELD_W-1:0] i_x_q,
+    output logic [     12:0]              o_gain_dd,    // F for each mode and order
+    output logic [     12:0]              o_gain_rd16,
+    output logic [     12:0]              o_gain_rd64,
+    output logic [      5:0]              o_lead        // L, leading one of P_n
+);
+
+  localparam int unsigned ERRORS = err_symbols(LANES);
+  localparam int unsigned SAMPLE_W = 2 * FIELD_W + 2;  // four lanes of |x|^2
+  localparam int unsigned POWER_W = 27;
+  localparam int unsigned AVG_SHIFT = 5;
+  localparam logic [POWER_W-1:0] POWER_MIN = POWER_W'(1) << 15;
+  localparam int unsigned NORM_W = POWER_W + $clog2(ERRORS + 1);
+  localparam int unsigned MANT_BITS = 6;
+  localparam int unsigned RECIP_W = 12;
+  localparam int unsigned FACTOR_W = 13;
+  localparam int unsigned MODE_W = 11;
+  localparam logic [MODE_W-1:0] MODE_DD = 11'd1536;  // 1024 B, B = 1.5
+  localparam logic [MODE_W-1:0] MODE_RD16 = 11'd931;
+  localparam logic [MODE_W-1:0] MODE_RD64 = 11'd847;
+  localparam int unsigned POWER_LANES[4] = '{0, 3, 7, 10};
+
+  // Reciprocal of 1 + (i + 1/2)/64 in 1.11, rounded half up
+  function automatic logic [(2**MANT_BITS)*RECIP_W-1:0] recip_table();
+    logic [(2**MANT_BITS)*RECIP_W-1:0] table_bits;
+    for (int i = 0; i < 2 ** MANT_BITS; i++) begin
+      int unsigned divisor;
+      divisor = 129 + 2 * i;
+      table_bits[i*RECIP_W+:RECIP_W] = RECIP_W'((2 ** 20 + divisor) / (2 * divisor));
+    end
+    return table_bits;
+  endfunction
+
+  localparam logic [(2**MANT_BITS)*RECIP_W-1:0] RECIP_TABLE = recip_table();
+
+  // LANE POWER
+  logic [SAMPLE_W-1:0] sample_power_r;
+  logic                sample_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [SAMPLE_W-1:0] sum;
+    sum = '0;
+    for (int n = 0; n < 4; n++) begin
+      logic signed [SAMPLE_W-1:0] wide_i;
+      logic signed [SAMPLE_W-1:0] wide_q;
+      wide_i = SAMPLE_W'($signed(i_x_i[POWER_LANES[n]]));
+      wide_q = SAMPLE_W'($signed(i_x_q[POWER_LANES[n]]));
+      sum = sum + wide_i * wide_i + wide_q * wide_q;
+    end
+    sample_power_r <= sum;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      sample_valid_r <= 1'b0;
+    end else begin
+      sample_valid_r <= i_valid;
+    end
+  end
+
+  // RUNNING AVERAGE
+  logic [POWER_W-1:0] power_r;
+  logic               first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      power_r <= POWER_MIN;
+      first_r <= 1'b1;
+    end else if (sample_valid_r) begin
+      first_r <= 1'b0;
+      if (first_r) begin
+        power_r <= POWER_W'(sample_power_r) << AVG_SHIFT;
+      end else begin
+        power_r <= power_r - ((power_r + POWER_W'(2 ** (AVG_SHIFT - 1))) >> AVG_SHIFT)
+            + POWER_W'(sample_power_r);
+      end
+    end
+  end
+
+  // CLAMP AND SCALE BY ERROR COUNT
+  logic [POWER_W-1:0] clamped_r;
+  logic [ NORM_W-1:0] scaled_r;
+
+  always_ff @(posedge i_clk) begin
+    clamped_r <= (power_r < POWER_MIN) ? POWER_MIN : power_r;
+    scaled_r  <= NORM_W'(clamped_r) * NORM_W'(ERRORS);
+  end
+
+  // LEADING ONE AND MANTISSA
+  logic [          5:0] lead_r;
+  logic [MANT_BITS-1:0] mantissa_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [5:0] lead;
+    lead = 6'd15;
+    for (int b = 16; b < NORM_W; b++) begin
+      if (scaled_r[b]) lead = 6'(b);
+    end
+    lead_r <= lead;
+    mantissa_r <= MANT_BITS'(scaled_r >> (lead - 6'(MANT_BITS)));
+  end
+
+  // RECIPROCAL TABLE
+  logic [RECIP_W-1:0] recip_r;
+  logic [        5:0] recip_lead_r;
+
+  always_ff @(posedge i_clk) begin
+    recip_r      <= RECIP_TABLE[mantissa_r*RECIP_W+:RECIP_W];
+    recip_lead_r <= lead_r;
+  end
+
+  // MODE GAINS
+  function automatic logic [FACTOR_W-1:0] mode_gain(input logic [RECIP_W-1:0] recip,
+                                                    input logic [MODE_W-1:0] mode);
+    logic [RECIP_W+MODE_W-1:0] product;
+    product = (RECIP_W + MODE_W)'(recip) * (RECIP_W + MODE_W)'(mode) + (RECIP_W + MODE_W)'(512);
+    return FACTOR_W'(product >> 10);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    o_gain_dd   <= mode_gain(recip_r, MODE_DD);
+    o_gain_rd16 <= mode_gain(recip_r, MODE_RD16);
+    o_gain_rd64 <= mode_gain(recip_r, MODE_RD64);
+    o_lead      <= recip_lead_r;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_lead_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lead >= 6'd15 && o_lead < 6'(NORM_W));
+`endif
+
+endmodule
