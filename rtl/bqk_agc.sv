@@ -156,7 +156,7 @@ module bqk_agc
   else $error("gain loop not reset");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
-      !override_r && (!valid_step_r || freeze_r) |=> $stable(
+      i_rst_n && !i_soft_rst && !override_r && (!valid_step_r || freeze_r) |=> $stable(
       acc_r
   ))
   else $error("gain moved without a valid update");

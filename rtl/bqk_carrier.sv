@@ -191,7 +191,7 @@ module bqk_carrier
   else $error("carrier loop not reset");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
-      !override_r && (!valid_step_r || freeze_r) |=> $stable(
+      i_rst_n && !i_soft_rst && !override_r && (!valid_step_r || freeze_r) |=> $stable(
       acc_r
   ))
   else $error("carrier level moved without a valid update");

@@ -438,7 +438,7 @@ module bqk_cpr
 
   a_phase_holds_without_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
-      !valid_r[ST_GAIN] |=> $stable(
+      i_rst_n && !i_soft_rst && !valid_r[ST_GAIN] |=> $stable(
       acc_r
   ) && $stable(
       integ_r

@@ -158,7 +158,9 @@ module bqk_field
   assert property (@(posedge i_clk) !i_rst_n |=> !o_valid && !o_apply)
   else $error("control outputs not cleared by reset");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst) i_valid |-> ##PIPE o_valid)
+  // The quiet window is in the antecedent, so a reset inside it needs no disable
+  assert property (@(posedge i_clk) i_rst_n && !i_soft_rst && i_valid ##1
+      (i_rst_n && !i_soft_rst) [* PIPE - 1] |=> o_valid)
   else $error("valid block lost in the field pipeline");
 `endif
 

@@ -334,7 +334,7 @@ module bqk_mse
 
   a_holds_without_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
-      !valid_r[ST_BLOCK] |=> $stable(
+      i_rst_n && !i_soft_rst && !valid_r[ST_BLOCK] |=> $stable(
       average_r
   ));
 
