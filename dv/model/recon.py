@@ -1,0 +1,621 @@
+from collections import deque
+from dataclasses import dataclass, field, replace
+import math
+
+import numpy as np
+
+from model.fixed import floor_shift, leading_one, saturate
+
+ADC_W = 8
+INT_W = 12
+IREF = 256
+LOG_W = 12
+PHASE_W = 12
+FIELD_W = 10
+NCO_W = 32
+NCO_MASK = (1 << NCO_W) - 1
+
+
+# SETTINGS
+@dataclass
+class AgcConfig:
+    dark_level: int = 0
+    gain_set: int = 0x100
+    loop_shift: int = 8
+    override: int = 0
+    freeze: int = 0
+
+
+@dataclass
+class LogConfig:
+    floor_level: int = 1
+
+
+@dataclass
+class CarrierConfig:
+    level_set: int = 0
+    loop_shift: int = 6
+    override: int = 0
+    freeze: int = 0
+
+
+@dataclass
+class NcoConfig:
+    freq: int = 0
+
+
+@dataclass
+class ReconConfig:
+    agc: AgcConfig = field(default_factory=AgcConfig)
+    log: LogConfig = field(default_factory=LogConfig)
+    carrier: CarrierConfig = field(default_factory=CarrierConfig)
+    nco: NcoConfig = field(default_factory=NcoConfig)
+
+    def copy(self):
+        return ReconConfig(replace(self.agc), replace(self.log),
+                           replace(self.carrier), replace(self.nco))
+
+
+@dataclass
+class Cycle:
+    """Inputs of the units in one cycle."""
+    rst_n: int = 1
+    soft_rst: int = 0
+    adc_valid: int = 0
+    adc_data: np.ndarray = None
+    apply: int = 0
+    pending: ReconConfig = None
+
+
+@dataclass
+class Port:
+    """What a unit drives in one cycle."""
+    valid: int = 0
+    apply: int = 0
+    data: object = None
+    extra: dict = field(default_factory=dict)
+
+
+def hilbert_latency(lanes):
+    return -(-31 // lanes) + 4
+
+
+# TABLES
+def log_tables():
+    mantissa = [round(4096 * math.log(1 + i / 32)) for i in range(33)]
+    slope = [mantissa[i + 1] - mantissa[i] for i in range(32)]
+    return np.array(mantissa[:32], dtype=np.int64), np.array(slope, dtype=np.int64)
+
+
+LOG_A, LOG_D = log_tables()
+LOG_K = round(2 ** 18 * math.log(2))
+
+
+def exp_tables():
+    values = [min(round(2048 * math.exp((i - 64) / 16)), 16383) for i in range(129)]
+    slope = [values[i + 1] - values[i] for i in range(128)]
+    return np.array(values[:128], dtype=np.int64), np.array(slope, dtype=np.int64)
+
+
+EXP_X, EXP_Y = exp_tables()
+
+
+def sine_tables():
+    values = [round(65536 * math.sin(math.pi * k / 128)) for k in range(65)]
+    slope = [values[k + 1] - values[k] for k in range(64)] + [0]
+    return np.array(values, dtype=np.int64), np.array(slope, dtype=np.int64)
+
+
+SIN_T, SIN_Z = sine_tables()
+
+HILBERT_OFFSETS = tuple(range(1, 32, 2))
+HILBERT_CONSTANTS = (415, 138, 83, 59, 46, 37, 32, 27, 24, 21, 19, 17, 16, 15, 14, 13)
+
+
+def radix4_digits(constant):
+    """Offset radix-4 digits {-2, -1, 0, 1}, least significant first."""
+    digits = []
+    while constant != 0:
+        remainder = constant % 4
+        digit = remainder if remainder < 2 else remainder - 4
+        digits.append(digit)
+        constant = (constant - digit) // 4
+    return digits
+
+
+# ARITHMETIC
+def ingress_samples(codes, dark_level, gain):
+    """Dark subtract, gain multiply, round and saturate; returns (int, clip)."""
+    codes = np.asarray(codes, dtype=np.int64)
+    difference = codes - dark_level
+    rail = (codes == 0) | (codes == 255)
+    product = difference * gain + 128
+    value = floor_shift(product, 8)
+    intensity = saturate(value, INT_W)
+    clip = rail | (value != intensity)
+    return intensity, clip
+
+
+def log_samples(intensity, floor_level):
+    """0.5 ln(I/IREF) in signed 3.9; returns (log, clamp)."""
+    intensity = np.asarray(intensity, dtype=np.int64)
+    floor_value = max(int(floor_level), 1)
+    clamp = intensity <= floor_value
+    x = np.where(clamp, floor_value, intensity)
+    exponent = leading_one(x)
+    mantissa = x << (11 - exponent)
+    fraction = mantissa - 2048
+    index = fraction >> 6
+    rest = fraction & 63
+    partial = 64 * LOG_A[index] + LOG_D[index] * rest
+    total = partial + (exponent - 8) * LOG_K + 512
+    return floor_shift(total, 10), clamp
+
+
+def hilbert_sum(samples, centre_start, lanes):
+    """Accumulator A[n] for the lanes of one block; ``samples`` is the window
+    as one array and ``centre_start`` the index of lane 0 of the centre block."""
+    total = np.zeros(lanes, dtype=np.int64)
+    lane = np.arange(lanes) + centre_start
+    for offset, constant in zip(HILBERT_OFFSETS, HILBERT_CONSTANTS):
+        total += constant * (samples[lane - offset] - samples[lane + offset])
+    return total
+
+
+def hilbert_output(total):
+    return floor_shift(total + (1 << 8), 9) & ((1 << PHASE_W) - 1)
+
+
+def exp_samples(log_amp):
+    log_amp = np.asarray(log_amp, dtype=np.int64)
+    index = floor_shift(log_amp, 5) + 64
+    rest = log_amp & 31
+    return floor_shift(32 * EXP_X[index] + EXP_Y[index] * rest + 16, 5)
+
+
+def sincos(phase, phase_w, out_w):
+    """Sine and cosine by quadrant folding and a quarter-wave table."""
+    phase = np.asarray(phase, dtype=np.int64)
+    fine = phase_w - 8
+    quarter = 1 << (phase_w - 2)
+    shift = 18 + fine - out_w
+    quadrant = phase // quarter
+    u = phase % quarter
+    argument_s = u
+    argument_c = quarter - u
+
+    def magnitude(v):
+        k = v >> fine
+        r = v & ((1 << fine) - 1)
+        return SIN_T[k] * (1 << fine) + SIN_Z[k] * r
+
+    def rounded(value):
+        return floor_shift(value + (1 << (shift - 1)), shift)
+
+    mag_s = magnitude(argument_s)
+    mag_c = magnitude(argument_c)
+    sine_value = np.select([quadrant == 0, quadrant == 1, quadrant == 2, quadrant == 3],
+                           [mag_s, mag_c, -mag_s, -mag_c])
+    cosine_value = np.select([quadrant == 0, quadrant == 1, quadrant == 2, quadrant == 3],
+                             [mag_c, -mag_s, -mag_c, mag_s])
+    return rounded(sine_value), rounded(cosine_value)
+
+
+def field_samples(log_amp, phase):
+    amplitude = exp_samples(log_amp)
+    sine_value, cosine_value = sincos(phase, PHASE_W, 14)
+    in_phase = saturate(floor_shift(amplitude * cosine_value + (1 << 15), 16), FIELD_W)
+    quadrature = saturate(floor_shift(amplitude * sine_value + (1 << 15), 16), FIELD_W)
+    return in_phase, quadrature
+
+
+def nco_phases(theta, freq, lanes):
+    lane = np.arange(lanes, dtype=np.int64)
+    phase = (theta + lane * freq) & NCO_MASK
+    return floor_shift(phase + (1 << 17), 18) & ((1 << 14) - 1)
+
+
+def rotate(in_phase, quadrature, phase):
+    sine_value, cosine_value = sincos(phase, 14, 14)
+    a = np.asarray(in_phase, dtype=np.int64)
+    b = np.asarray(quadrature, dtype=np.int64)
+    k1 = cosine_value * (a + b)
+    k2 = a * (-sine_value - cosine_value)
+    k3 = b * (cosine_value - sine_value)
+    out_i = saturate(floor_shift(k1 - k3 + (1 << 11), 12), FIELD_W)
+    out_q = saturate(floor_shift(k1 + k2 + (1 << 11), 12), FIELD_W)
+    return out_i, out_q
+
+
+def loop_step(error, shift):
+    if shift == 0:
+        return error
+    return (error + (1 << (shift - 1))) >> shift
+
+
+# PIPELINE HELPERS
+class Delay:
+    """Registers of a fixed-latency unit. Valid bits are cleared at every edge
+    of a reset of either kind, tags only by ``i_rst_n``."""
+
+    def __init__(self, latency):
+        self.latency = latency
+        self.stages = deque([Port() for _ in range(latency)], maxlen=latency)
+
+    def step(self, port, rst_n, soft_rst):
+        good = rst_n and not soft_rst
+        for stage in self.stages:
+            if not good:
+                stage.valid = 0
+            if not rst_n:
+                stage.apply = 0
+        entry = Port(valid=int(bool(port.valid) and good),
+                     apply=int(bool(port.apply) and bool(rst_n)),
+                     data=port.data, extra=dict(port.extra))
+        self.stages.appendleft(entry)
+        return self.stages[-1]
+
+
+def _gate_counts(port, keys):
+    if not port.valid:
+        for key in keys:
+            port.extra[key] = 0
+    return port
+
+
+# UNITS
+class Ingress:
+    LATENCY = 4
+    ACC_RESET = 65536
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.active = AgcConfig()
+        self.acc = self.ACC_RESET
+        self.s1 = Port()
+        self.s2 = Port()
+        self.s3 = Port(extra={"gain": 0})
+        self.s4 = Port(extra={"clip_count": 0, "gain": 0})
+        self.loop = [Port(), Port(), Port()]  # block sum, error, step
+        self.s1_flags = (0, 0, 0)  # raw valid, soft reset and i_rst_n of the slot in S1
+        self.prev_accepted = 0
+        self.lost = 0
+
+    def gain(self):
+        return self.acc >> 8
+
+    def step(self, cycle):
+        lanes = self.lanes
+        rst_n, soft = cycle.rst_n, cycle.soft_rst
+        good = rst_n and not soft
+        if not rst_n:
+            self.active = AgcConfig()
+
+        # gain accumulator, from the slot in the step stage
+        step_port = self.loop[2]
+        if not rst_n or soft:
+            acc_next = self.ACC_RESET
+        else:
+            if step_port.apply:
+                pending = cycle.pending.agc
+                self.active.freeze = pending.freeze
+                self.active.override = pending.override
+                self.active.gain_set = pending.gain_set
+            if self.active.override:
+                acc_next = self.active.gain_set * 256
+            elif self.active.freeze or not step_port.valid:
+                acc_next = self.acc
+            else:
+                acc_next = min(max(self.acc + step_port.data, 0), (1 << 20) - 1)
+
+        # step, error and block sum stages
+        error_port = self.loop[1]
+        if error_port.apply and rst_n:
+            self.active.loop_shift = cycle.pending.agc.loop_shift
+        step_next = Port(error_port.valid, error_port.apply,
+                         loop_step(error_port.data or 0, self.active.loop_shift))
+        sum_port = self.loop[0]
+        error_next = Port(sum_port.valid, sum_port.apply, IREF * lanes - (sum_port.data or 0))
+        block_sum = int(np.sum(self.s4.data)) if self.s4.data is not None else 0
+        sum_next = Port(self.s4.valid, self.s4.apply, block_sum)
+
+        # S4: round and saturate
+        if self.s3.data is not None:
+            intensity, clip = self.s3.data
+            clip_count = int(np.sum(clip))
+        else:
+            intensity, clip_count = None, 0
+        s4_next = Port(self.s3.valid, self.s3.apply, intensity,
+                       {"clip_count": clip_count, "gain": self.s3.extra["gain"]})
+
+        # S3: gain multiply with the gain of this cycle
+        gain = self.gain()
+        data = None
+        if self.s2.data is not None:
+            data = ingress_samples(self.s2.data, self.s2.extra["dark"], gain)
+        s3_next = Port(self.s2.valid, self.s2.apply, data, {"gain": gain})
+
+        # S2: the tagged slot is the first with the new dark level
+        if self.s1.apply and rst_n:
+            self.active.dark_level = cycle.pending.agc.dark_level
+        s2_next = Port(self.s1.valid, self.s1.apply, self.s1.data,
+                       {"dark": self.active.dark_level})
+
+        # S1: port register
+        codes = cycle.adc_data
+        if codes is None:
+            codes = np.zeros(lanes, dtype=np.int64)
+        s1_next = Port(int(bool(cycle.adc_valid) and good), cycle.apply,
+                       np.asarray(codes, dtype=np.int64))
+
+        # lost valid pulse, two cycles after the first slot of a gap
+        raw_valid, slot_soft, slot_rst = self.s1_flags
+        lost_next = int(bool(rst_n) and bool(slot_rst) and not raw_valid and not slot_soft
+                        and bool(self.prev_accepted))
+        prev_next = int(bool(self.s1.valid) and bool(rst_n))
+
+        for stage in (s1_next, s2_next, s3_next, s4_next, sum_next, error_next, step_next):
+            if not good:
+                stage.valid = 0
+            if not rst_n:
+                stage.apply = 0
+        if not s4_next.valid:
+            s4_next.extra["clip_count"] = 0
+        self.s1, self.s2, self.s3, self.s4 = s1_next, s2_next, s3_next, s4_next
+        self.loop = [sum_next, error_next, step_next]
+        self.acc = acc_next
+        self.s1_flags = (cycle.adc_valid, soft, rst_n)
+        self.prev_accepted = prev_next
+        self.lost = lost_next
+        return self.output()
+
+    def output(self):
+        return Port(self.s4.valid, self.s4.apply, self.s4.data,
+                    {"clip_count": self.s4.extra["clip_count"],
+                     "gain": self.s4.extra["gain"], "lost_valid": self.lost})
+
+
+class Log:
+    LATENCY = 5
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.floor = 1
+        self.delay = Delay(self.LATENCY)
+
+    def step(self, port, cycle):
+        if not cycle.rst_n:
+            self.floor = 1
+        elif port.apply:
+            self.floor = cycle.pending.log.floor_level
+        if port.data is not None:
+            value, clamp = log_samples(port.data, self.floor)
+            entry = Port(valid=port.valid, apply=port.apply, data=value,
+                         extra={"floor_count": int(np.sum(clamp))})
+        else:
+            entry = Port(valid=port.valid, apply=port.apply, extra={"floor_count": 0})
+        out = self.delay.step(entry, cycle.rst_n, cycle.soft_rst)
+        return _gate_counts(Port(out.valid, out.apply, out.data, dict(out.extra)),
+                            ["floor_count"])
+
+
+class TagDelay:
+    def __init__(self, latency):
+        self.tags = deque([0] * latency, maxlen=latency)
+
+    def step(self, tag, rst_n):
+        if not rst_n:
+            for index in range(len(self.tags)):
+                self.tags[index] = 0
+        self.tags.appendleft(int(bool(tag) and bool(rst_n)))
+        return self.tags[-1]
+
+
+class Hilbert:
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.span = -(-31 // lanes)
+        self.latency = self.span + 4
+        width = 2 * self.span + 1
+        self.window = deque([(np.zeros(lanes, dtype=np.int64), 0)] * width, maxlen=width)
+        self.delay = Delay(4)
+        self.tags = TagDelay(self.latency)
+
+    def step(self, port, cycle):
+        rst_n, soft = cycle.rst_n, cycle.soft_rst
+        good = rst_n and not soft
+        if not good:
+            self.window = deque([(samples, 0) for samples, _ in self.window],
+                                maxlen=self.window.maxlen)
+        data = port.data if port.data is not None else np.zeros(self.lanes, dtype=np.int64)
+        self.window.append((np.asarray(data, dtype=np.int64), int(bool(port.valid) and good)))
+
+        # centre block is the middle of the window
+        samples = np.concatenate([block for block, _ in self.window])
+        centre = self.span * self.lanes
+        total = hilbert_sum(samples, centre, self.lanes)
+        valid = all(flag for _, flag in self.window)
+        out = self.delay.step(Port(valid=valid, data=hilbert_output(total)), rst_n, soft)
+
+        apply = self.tags.step(port.apply, rst_n)
+        return Port(valid=out.valid, apply=apply, data=out.data)
+
+
+class Field:
+    LATENCY = 5
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.log_delay = deque([np.zeros(lanes, dtype=np.int64)] * hilbert_latency(lanes),
+                               maxlen=hilbert_latency(lanes))
+        self.delay = Delay(self.LATENCY)
+
+    def step(self, phase_port, log_data, cycle):
+        # the log sample of this phase entered hilbert_latency cycles ago
+        delayed = self.log_delay[0]
+        self.log_delay.append(np.asarray(log_data, dtype=np.int64)
+                              if log_data is not None else np.zeros(self.lanes, dtype=np.int64))
+        if phase_port.data is not None:
+            data = field_samples(delayed, phase_port.data)
+        else:
+            data = None
+        out = self.delay.step(Port(valid=phase_port.valid, apply=phase_port.apply, data=data),
+                              cycle.rst_n, cycle.soft_rst)
+        return out
+
+
+class Carrier:
+    LATENCY = 1
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.active = CarrierConfig()
+        self.acc = 0
+        self.out = Port(extra={"level": 0})
+        self.loop = [Port(), Port(), Port()]  # sum with level, error, step
+
+    def level(self):
+        return self.acc >> 8
+
+    def step(self, port, cycle):
+        rst_n, soft = cycle.rst_n, cycle.soft_rst
+        good = rst_n and not soft
+        if not rst_n:
+            self.active = CarrierConfig()
+
+        # level loop
+        step_port = self.loop[2]
+        if not rst_n or soft:
+            acc_next = 0
+        else:
+            if step_port.apply:
+                pending = cycle.pending.carrier
+                self.active.freeze = pending.freeze
+                self.active.override = pending.override
+                self.active.level_set = pending.level_set
+            if self.active.override:
+                acc_next = self.active.level_set * 256
+            elif self.active.freeze or not step_port.valid:
+                acc_next = self.acc
+            else:
+                acc_next = min(max(self.acc + step_port.data, -(1 << 17)), (1 << 17) - 1)
+
+        error_port = self.loop[1]
+        if error_port.apply and rst_n:
+            self.active.loop_shift = cycle.pending.carrier.loop_shift
+        step_next = Port(valid=error_port.valid, apply=error_port.apply,
+                         data=loop_step(error_port.data, self.active.loop_shift)
+                         if error_port.data is not None else 0)
+        sum_port = self.loop[0]
+        if sum_port.data is not None:
+            block_sum, used = sum_port.data
+            error_value = block_sum - self.lanes * used
+        else:
+            error_value = 0
+        error_next = Port(valid=sum_port.valid, apply=sum_port.apply, data=error_value)
+
+        # subtraction with the level in use
+        used = self.level()
+        if port.data is not None:
+            in_phase, quadrature = port.data
+            out_data = (saturate(np.asarray(in_phase) - used, FIELD_W), np.asarray(quadrature))
+            sum_data = (int(np.sum(in_phase)), used)
+        else:
+            out_data, sum_data = None, None
+        out_next = Port(valid=port.valid, apply=port.apply, data=out_data,
+                        extra={"level": used})
+        sum_next = Port(valid=port.valid, apply=port.apply, data=sum_data)
+
+        for stage in (out_next, sum_next, error_next, step_next):
+            if not good:
+                stage.valid = 0
+            if not rst_n:
+                stage.apply = 0
+        self.out = out_next
+        self.loop = [sum_next, error_next, step_next]
+        self.acc = acc_next
+        return self.out
+
+
+class Nco:
+    LATENCY = 8
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.freq = 0
+        self.theta = 0
+        self.delay = Delay(self.LATENCY)
+
+    def step(self, port, cycle):
+        rst_n, soft = cycle.rst_n, cycle.soft_rst
+        previous_freq = self.freq
+        if not rst_n:
+            freq = 0
+        elif port.apply:
+            freq = cycle.pending.nco.freq & NCO_MASK
+        else:
+            freq = previous_freq
+        if not rst_n or soft:
+            theta = 0
+        else:
+            theta = (self.theta + self.lanes * previous_freq) & NCO_MASK
+        self.freq, self.theta = freq, theta
+
+        if port.data is not None:
+            phase = nco_phases(theta, freq, self.lanes)
+            data = rotate(port.data[0], port.data[1], phase)
+        else:
+            data = None
+        return self.delay.step(Port(valid=port.valid, apply=port.apply, data=data,
+                                    extra={"theta": theta, "freq": freq}),
+                               rst_n, soft)
+
+
+class Recon:
+    """Units 1 to 5 chained as in the 2-sps top.
+
+    ``step`` takes the inputs of one cycle, which the edge ending that cycle
+    samples, and returns what every unit drives in the next cycle. Datapath
+    results are computed when a block enters a unit and then delayed, because
+    only the valid bits, tags and trackers change while a block is in flight.
+    """
+
+    UNITS = ("ingress", "log", "hilbert", "field", "carrier", "nco")
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.ingress = Ingress(lanes)
+        self.log = Log(lanes)
+        self.hilbert = Hilbert(lanes)
+        self.field = Field(lanes)
+        self.carrier = Carrier(lanes)
+        self.nco = Nco(lanes)
+        self.outputs = {name: Port() for name in self.UNITS}
+        self.pending = ReconConfig()
+
+    @property
+    def latencies(self):
+        return {
+            "ingress": Ingress.LATENCY,
+            "log": Log.LATENCY,
+            "hilbert": self.hilbert.latency,
+            "field": Field.LATENCY,
+            "carrier": Carrier.LATENCY,
+            "nco": Nco.LATENCY,
+        }
+
+    def step(self, cycle):
+        """Clock one edge with the inputs of ``cycle``; return the unit
+        outputs of the next cycle."""
+        if cycle.pending is None:
+            cycle = replace(cycle, pending=self.pending)
+        current = self.outputs
+        new = {}
+        new["ingress"] = self.ingress.step(cycle)
+        new["log"] = self.log.step(current["ingress"], cycle)
+        new["hilbert"] = self.hilbert.step(current["log"], cycle)
+        new["field"] = self.field.step(current["hilbert"], current["log"].data, cycle)
+        new["carrier"] = self.carrier.step(current["field"], cycle)
+        new["nco"] = self.nco.step(current["carrier"], cycle)
+        self.outputs = new
+        return new

@@ -1,0 +1,3 @@
+rtl/bqk_pkg.sv
+rtl/bqk_hilbert_lane.sv
+rtl/bqk_hilbert.sv
