@@ -27,3 +27,7 @@ LAYOUT_EXE = $(shell command -v laypnr)
 
 # TOOL CHECK
 TOOL_COMMANDS = poppy gatesyn laypnr eqcheck
+
+# PLAIN SIMULATION
+# $(call SIM_RUN,file list,top,seed,module started from a random state)
+SIM_RUN = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
