@@ -1,0 +1,23 @@
+[tasks]
+prove
+cover
+
+[options]
+timeout 240
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL --top bqk_out_formal bqk_pkg.sv bqk_ram_1r1w.sv bqk_out.sv bqk_out_formal.sv
+prep -top bqk_out_formal
+
+[files]
+rtl/bqk_pkg.sv
+rtl/bqk_ram_1r1w.sv
+rtl/bqk_out.sv
+dv/formal/bqk_out_formal.sv

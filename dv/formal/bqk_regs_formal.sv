@@ -1,0 +1,287 @@
+module bqk_regs_formal
+  import bqk_pkg::*;
+#(
+    parameter int unsigned LANES = 14,
+
+    localparam int unsigned CLIP_INC_W  = $clog2(LANES + 1),
+    localparam int unsigned FLOOR_INC_W = $clog2(LANES + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB requester, not held to the protocol
+    input logic                  i_psel,
+    input logic                  i_penable,
+    input logic                  i_pwrite,
+    input logic [APB_ADDR_W-1:0] i_paddr,
+    input logic [APB_DATA_W-1:0] i_pwdata,
+    input logic [           3:0] i_pstrb,
+
+    // Tag returning from the pipeline
+    input logic i_apply_done,
+
+    // Everything else the unit sees
+    input logic                   i_active_bank,
+    input logic                   i_snap_done,
+    input logic [ APB_DATA_W-1:0] i_snap_data,
+    input logic [ CLIP_INC_W-1:0] i_clip_count,
+    input logic [FLOOR_INC_W-1:0] i_floor_count,
+    input logic                   i_lost_valid,
+    input logic                   i_drop,
+    input logic                   i_slip,
+    input logic                   i_mode_change,
+    input logic                   i_tap_sat,
+    input logic [     GAIN_W-1:0] i_agc_gain,
+    input logic [    FIELD_W-1:0] i_carrier_level,
+    input logic [      MSE_W-1:0] i_mse,
+    input logic [           15:0] i_snr_db,
+    input logic [    PHASE_W-1:0] i_cpr_phase,
+    input logic                   i_dd_mode
+);
+
+  // REGISTER ADDRESSES
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CMD = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_NCO_FREQ = 12'h118;
+
+  function automatic logic word_is(input logic [APB_ADDR_W-1:0] address,
+                                   input logic [APB_ADDR_W-1:0] register);
+    return address[APB_ADDR_W-1:2] == register[APB_ADDR_W-1:2];
+  endfunction
+
+  // DESIGN UNDER TEST
+  logic [ APB_DATA_W-1:0] prdata;
+  logic                   pready;
+  logic                   pslverr;
+  logic                   soft_rst;
+  logic                   apply;
+  cfg_t                   cfg;
+  logic                   tap_wr;
+  logic                   tap_bank;
+  logic [TAP_INDEX_W-1:0] tap_index;
+  logic [ APB_DATA_W-1:0] tap_wdata;
+  logic                   snap_req;
+  logic [TAP_INDEX_W-1:0] snap_index;
+  logic                   irq;
+
+  bqk_regs #(
+      .LANES   (LANES),
+      .LOW_CSPR(1'b0)
+  ) dut (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pwrite       (i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .i_pstrb        (i_pstrb),
+      .o_prdata       (prdata),
+      .o_pready       (pready),
+      .o_pslverr      (pslverr),
+      .o_soft_rst     (soft_rst),
+      .o_apply        (apply),
+      .o_cfg          (cfg),
+      .i_apply_done   (i_apply_done),
+      .o_tap_wr       (tap_wr),
+      .o_tap_bank     (tap_bank),
+      .o_tap_index    (tap_index),
+      .o_tap_wdata    (tap_wdata),
+      .i_active_bank  (i_active_bank),
+      .o_snap_req     (snap_req),
+      .i_snap_done    (i_snap_done),
+      .o_snap_index   (snap_index),
+      .i_snap_data    (i_snap_data),
+      .i_clip_count   (i_clip_count),
+      .i_floor_count  (i_floor_count),
+      .i_lost_valid   (i_lost_valid),
+      .i_drop         (i_drop),
+      .i_slip         (i_slip),
+      .i_mode_change  (i_mode_change),
+      .i_tap_sat      (i_tap_sat),
+      .i_agc_gain     (i_agc_gain),
+      .i_carrier_level(i_carrier_level),
+      .i_mse          (i_mse),
+      .i_snr_db       (i_snr_db),
+      .i_cpr_phase    (i_cpr_phase),
+      .i_dd_mode      (i_dd_mode),
+      .o_irq          (irq)
+  );
+
+  // MODEL STATE
+  logic             ready;
+  logic             busy;
+  logic             tag;
+  logic             in_flight;  // tag between the ingress and the last unit
+  logic             soft_reset;
+  logic [NCO_W-1:0] nco_shadow;
+  logic [NCO_W-1:0] nco_pending;
+  logic [NCO_W-1:0] nco_merged;
+
+  // APB DECODE
+  logic             access;
+  logic             apply_request;
+  logic             apply_accept;
+  logic             ctrl_write;
+  logic             nco_write;
+  logic             status_read;
+
+  assign access = i_psel && i_penable && pready;
+  assign apply_request = access && i_pwrite && word_is(
+      i_paddr, ADDR_CMD
+  ) && i_pstrb[0] && i_pwdata[0];
+  assign apply_accept = apply_request && !busy;
+  assign ctrl_write = access && i_pwrite && word_is(i_paddr, ADDR_CTRL) && i_pstrb[0];
+  assign nco_write = access && i_pwrite && word_is(i_paddr, ADDR_NCO_FREQ);
+  assign status_read = access && !i_pwrite && word_is(i_paddr, ADDR_STATUS);
+
+  // REGISTER MODEL
+  always_comb begin
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      nco_merged[8*byte_index+:8] = i_pstrb[byte_index] ? i_pwdata[8*byte_index+:8]
+                                                        : nco_shadow[8*byte_index+:8];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready <= 1'b0;
+      busy <= 1'b0;
+      tag <= 1'b0;
+      in_flight <= 1'b0;
+      soft_reset <= 1'b0;
+      nco_shadow <= '0;
+      nco_pending <= '0;
+    end else begin
+      ready <= 1'b1;
+      tag   <= apply_accept;
+      if (apply_accept) begin
+        busy <= 1'b1;
+        nco_pending <= nco_shadow;
+      end else if (i_apply_done) begin
+        busy <= 1'b0;
+      end
+      if (tag) begin
+        in_flight <= 1'b1;
+      end else if (i_apply_done) begin
+        in_flight <= 1'b0;
+      end
+      if (ctrl_write) begin
+        soft_reset <= i_pwdata[0];
+      end
+      if (nco_write) begin
+        nco_shadow <= nco_merged;
+      end
+    end
+  end
+
+`ifdef FORMAL
+
+  // HISTORY FOR ONE-CYCLE CHECKS
+  logic past_rst_n;
+  logic past_accept;
+  cfg_t past_cfg;
+
+  always_ff @(posedge i_clk) begin
+    past_rst_n <= i_rst_n;
+    past_accept <= apply_accept;
+    past_cfg <= cfg;
+  end
+
+  // START IN RESET
+  logic started = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started <= 1'b1;
+  end
+
+  // The tag returns once, at least one cycle after it left
+  always @(*) begin
+    if (!started) begin
+      assume (!i_rst_n);
+    end
+    if (i_rst_n) begin
+      assume (!i_apply_done || in_flight);
+    end
+  end
+
+  // PROPERTIES
+  always @(posedge i_clk) begin
+    if (started) begin
+      regs_ready : assert (pready == (i_rst_n && ready));
+      if (i_rst_n) begin
+        regs_tag : assert (apply == tag);
+        regs_soft_rst : assert (soft_rst == soft_reset);
+        regs_pending_copy : assert (cfg.nco.freq == nco_pending);
+      end
+      if (status_read) begin
+        regs_busy_read : assert (prdata[0] == busy && !pslverr);
+      end
+      if (past_rst_n && !past_accept) begin
+        regs_pending_stable : assert (cfg == past_cfg);
+      end
+    end
+  end
+
+  // REACHABILITY
+  always @(posedge i_clk) begin
+    if (started && i_rst_n) begin
+      cover_apply_in_soft_rst : cover (apply_accept && soft_rst);
+      cover_done_in_soft_rst : cover (i_apply_done && soft_rst && busy);
+      cover_ignored_on_done : cover (apply_request && busy && i_apply_done);
+      cover_soft_rst_mid_apply : cover (ctrl_write && i_pwdata[0] && in_flight);
+    end
+  end
+
+  // INDUCTION LEMMAS ON THE IMPLEMENTATION
+  always @(posedge i_clk) begin
+    if (started && i_rst_n) begin
+      lemma_busy : assert (dut.apply_busy_r == busy);
+      lemma_ready : assert (dut.pready_r == ready);
+      lemma_shadow : assert (dut.shadow_r.nco.freq == nco_shadow);
+      lemma_flight : assert (!(tag && in_flight) && (!in_flight || busy) && (!tag || busy));
+    end
+  end
+
+`else
+
+  // PROPERTIES
+  default clocking cb @(posedge i_clk);
+  endclocking
+
+  regs_ready :
+  assert property (##1 pready == (i_rst_n && $past(i_rst_n)))
+  else $error("formal regs: PREADY disagrees with the reset rule");
+
+  regs_tag :
+  assert property (disable iff (!i_rst_n) ##1 apply == $past(i_rst_n && apply_accept))
+  else $error("formal regs: apply tag is not one cycle per accepted APPLY");
+
+  regs_soft_rst :
+  assert property (disable iff (!i_rst_n) ctrl_write |=> soft_rst == $past(i_pwdata[0]))
+  else $error("formal regs: soft_reset reset flop disagrees with the last CTRL write");
+
+  regs_soft_rst_hold :
+  assert property (disable iff (!i_rst_n) !ctrl_write |=> $stable(soft_rst))
+  else $error("formal regs: soft_reset reset flop changed without a CTRL write");
+
+  regs_pending_copy :
+  assert property (disable iff (!i_rst_n) apply_accept |=> cfg.nco.freq == $past(nco_shadow))
+  else $error("formal regs: pending NCO word is not the shadow of the APPLY cycle");
+
+  regs_busy_read :
+  assert property (status_read |-> prdata[0] == busy && !pslverr)
+  else $error("formal regs: STATUS.APPLY_BUSY disagrees with the apply rule");
+
+  regs_pending_stable :
+  assert property (disable iff (!i_rst_n) !apply_accept |=> $stable(cfg))
+  else $error("formal regs: pending set changed without an accepted APPLY");
+
+  env_apply_done :
+  assert property (disable iff (!i_rst_n) i_apply_done |-> in_flight)
+  else $error("formal regs: testbench returned a tag that was not in flight");
+
+`endif
+
+endmodule

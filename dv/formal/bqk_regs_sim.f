@@ -1,0 +1,5 @@
+rtl/bqk_pkg.sv
+rtl/bqk_regs_counters.sv
+rtl/bqk_regs.sv
+dv/formal/bqk_regs_formal.sv
+dv/formal/bqk_regs_formal_tb.sv
