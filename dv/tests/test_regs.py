@@ -792,3 +792,23 @@ async def test_taps_and_snapshot(dut):
     assert env.events.get("tap_write", 0) >= 5
     env.finish()
 
+
+
+@cocotb.test()
+async def test_bank_swap_status(dut):
+    """STATUS.ACTIVE_BANK follows FFE_CTRL.BANK_SEL after each apply, and tap
+    writes are refused on the bank that became active."""
+    env = await started_env(dut, "bank_swap", 9)
+    for bank in (1, 0, 1):
+        await env.write(rm.FFE_CTRL, bank)
+        await env.write(rm.CMD, rm.CMD_APPLY)
+        await env.wait_not_busy()
+        status = await env.read_value(rm.STATUS)
+        assert (status >> 4) & 1 == bank, f"STATUS 0x{status:08x} after BANK_SEL {bank}"
+        await env.write(rm.TAP_INDEX, bank << 8 | 12)
+        result = await env.write(rm.TAP_WDATA, 0x00400040)
+        assert result.error, f"tap write into the active bank {bank} was accepted"
+        await env.write(rm.TAP_INDEX, (1 - bank) << 8 | 12)
+        result = await env.write(rm.TAP_WDATA, 0x00400040)
+        assert not result.error, f"tap write into the inactive bank {1 - bank} was refused"
+    env.finish()

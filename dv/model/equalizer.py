@@ -1,0 +1,968 @@
+from dataclasses import dataclass, field, replace
+import math
+
+import numpy as np
+
+from model.fixed import leading_one, saturate
+
+FIELD_W = 10
+SOFT_W = 12
+TAP_W = 12
+TAP_ACC_W = 28
+TAP_REG_W = 16
+PHASE_W = 12
+MSE_W = 16
+LLR_W = 5
+LLR_PER_SYMBOL = 6
+
+TAPS = 25
+CENTRE = 12
+SPIKE = 0x2A00000  # 10.5 in signed 6.22
+TAP_INDEX_P = 25
+
+D_LMS = 17
+FFE_LATENCY = 7
+CPR_LATENCY = 4
+CPR_LOOP_DELAY = 12
+DEMAP_LATENCY = 4
+MSE_LATENCY = 9
+MSE_OUT_DELAY = 3
+GUARD_LATENCY = 8  # decision on the port from the taps of T(c - 8)
+POWER_LANES = (0, 3, 7, 10)
+MF_MAX = 65535 << 16
+
+FORCE_RD = 1
+FORCE_DD = 2
+
+
+# SETTINGS
+@dataclass
+class FfeConfig:
+    bank_sel: int = 0
+
+
+@dataclass
+class LmsConfig:
+    step_k: int = 10
+    freeze: int = 0
+    force_mode: int = 0
+    guard_en: int = 0
+    leak_shift: int = 0
+    mse_enter: int = 0x0800
+    mse_exit: int = 0x1000
+    guard_thresh: int = 64
+    guard_holdoff: int = 32
+
+
+@dataclass
+class CprConfig:
+    kp_shift: int = 4
+    ki_shift: int = 10
+
+
+@dataclass
+class DemapConfig:
+    qam64: int = 0
+    rotation: int = 0
+
+
+@dataclass
+class MseConfig:
+    avg_shift: int = 6
+
+
+@dataclass
+class EqConfig:
+    ffe: FfeConfig = field(default_factory=FfeConfig)
+    lms: LmsConfig = field(default_factory=LmsConfig)
+    cpr: CprConfig = field(default_factory=CprConfig)
+    demap: DemapConfig = field(default_factory=DemapConfig)
+    mse: MseConfig = field(default_factory=MseConfig)
+
+    def copy(self):
+        return EqConfig(replace(self.ffe), replace(self.lms), replace(self.cpr),
+                        replace(self.demap), replace(self.mse))
+
+
+@dataclass
+class TapWrite:
+    bank: int
+    index: int
+    wdata: int
+
+
+@dataclass
+class EqCycle:
+    """Inputs of units 7 to 9 in one cycle."""
+    rst_n: int = 1
+    soft_rst: int = 0
+    x_valid: int = 0
+    x_apply: int = 0
+    x_i: np.ndarray = None
+    x_q: np.ndarray = None
+    pending: EqConfig = None
+    tap_write: TapWrite = None
+    snap_req: int = 0
+
+
+# TABLES
+def cpr_sine_table():
+    return np.array([math.floor(4096 * math.sin(2 * math.pi * k / 4096) + 0.5)
+                     for k in range(1025)], dtype=np.int64)
+
+
+CPR_SIN = cpr_sine_table()
+
+
+def cos_sin(theta):
+    """Signed cosine and sine of 2 pi theta / 4096 from the quarter table."""
+    quadrant = (theta >> 10) & 3
+    r = theta & 1023
+    low, high = int(CPR_SIN[r]), int(CPR_SIN[1024 - r])
+    return {0: (high, low), 1: (-low, high), 2: (-high, -low), 3: (low, -high)}[quadrant]
+
+
+def lms_recip_table():
+    return [(2 ** 20 + (129 + 2 * i)) // (2 * (129 + 2 * i)) for i in range(64)]
+
+
+LMS_RECIP = lms_recip_table()
+LMS_GAIN_DD = 1536
+LMS_GAIN_RD = (931, 847)
+
+
+def snr_table():
+    return [math.floor(2 ** 16 * 10 * math.log10(1 + (f + 1) / 256) + 0.5) for f in range(256)]
+
+
+SNR_LT = snr_table()
+SNR_LOG2 = math.floor(2 ** 16 * 10 * math.log10(2) + 0.5)
+
+
+def noise_table():
+    table = []
+    for es in (10, 42):
+        table.append([math.floor(2 ** 20 / (es * (1 + (f + 0.5) / 256)) + 0.5)
+                      for f in range(256)])
+    return table
+
+
+NOISE_RQ = noise_table()
+
+GRAY = {
+    16: {-3: "00", -1: "01", 1: "11", 3: "10"},
+    64: {-7: "000", -5: "001", -3: "011", -1: "010",
+         1: "110", 3: "111", 5: "101", 7: "100"},
+}
+
+# (h, k) per region and bit, as printed in the demapper notes
+DEMAP_PRINTED = {
+    16: {-2: [(-2, 1), (-1, 1)], -1: [(-1, 0), (-1, 1)],
+         0: [(-1, 0), (1, 1)], 1: [(-2, -1), (1, 1)]},
+    64: {-4: [(-4, 6), (-2, 5), (-1, 3)], -3: [(-3, 3), (-1, 2), (-1, 3)],
+         -2: [(-2, 1), (-1, 2), (1, -1)], -1: [(-1, 0), (-2, 3), (1, -1)],
+         0: [(-1, 0), (2, 3), (-1, -1)], 1: [(-2, -1), (1, 2), (-1, -1)],
+         2: [(-3, -3), (1, 2), (1, 3)], 3: [(-4, -6), (2, 5), (1, 3)]},
+}
+
+
+def demap_table(order):
+    """(h, k) per region and bit from the Gray mapping: a and b are the levels
+    with the bit set and clear that are nearest to the region centre."""
+    mapping = GRAY[order]
+    bits = len(next(iter(mapping.values())))
+    side = 2 if order == 16 else 4
+    table = {}
+    for q in range(-side, side):
+        centre = 2 * q + 1
+        row = []
+        for bit in range(bits):
+            ones = [level for level, label in mapping.items() if label[bit] == "1"]
+            zeros = [level for level, label in mapping.items() if label[bit] == "0"]
+            a = min(ones, key=lambda level: (abs(level - centre), level))
+            b = min(zeros, key=lambda level: (abs(level - centre), level))
+            for group, pick in ((ones, a), (zeros, b)):
+                ties = [level for level in group if abs(level - centre) == abs(pick - centre)]
+                if len(ties) > 1:
+                    raise ValueError(f"tie in the demapper table at q={q}, bit {bit}")
+            row.append(((b - a) // 2, (b * b - a * a) // 8))
+        table[q] = row
+    return table
+
+
+DEMAP_TABLE = {order: demap_table(order) for order in (16, 64)}
+if DEMAP_TABLE != DEMAP_PRINTED:
+    raise AssertionError("the demapper table differs from the Gray mapping")
+
+
+# ARITHMETIC
+def decide(value, limit):
+    """Per-dimension decision in odd integer units, boundaries go up."""
+    return np.clip(2 * (np.asarray(value, dtype=np.int64) >> 8) + 1, -limit, limit)
+
+
+def tap_words(acc):
+    """12-bit FFE taps from 28-bit accumulators (arithmetic shift, no rounding)."""
+    return np.asarray(acc, dtype=np.int64) >> (TAP_ACC_W - TAP_W)
+
+
+def ffe_block(ext_i, ext_q, tap_c, tap_d, p, symbols):
+    """Soft symbols of one block; ext holds the 24 samples before the block
+    followed by the block."""
+    j = np.arange(symbols)[:, None]
+    t = np.arange(TAPS)[None, :]
+    index = 2 * j + p - t + 24
+    a, b = ext_i[index], ext_q[index]
+    re = np.sum(tap_c[None, :] * a - tap_d[None, :] * b, axis=1)
+    im = np.sum(tap_c[None, :] * b + tap_d[None, :] * a, axis=1)
+    return saturate((re + 32) >> 6, SOFT_W), saturate((im + 32) >> 6, SOFT_W)
+
+
+def cpr_rotate(y_i, y_q, theta):
+    cosine, sine = cos_sin(theta)
+    a = np.asarray(y_i, dtype=np.int64)
+    b = np.asarray(y_q, dtype=np.int64)
+    z_i = saturate((a * cosine + b * sine + (1 << 11)) >> 12, SOFT_W)
+    z_q = saturate((b * cosine - a * sine + (1 << 11)) >> 12, SOFT_W)
+    return z_i, z_q
+
+
+def cpr_detector(z_i, z_q, dd_mode, qam64):
+    limit = 7 if qam64 else 3
+    if dd_mode:
+        d_i, d_q = decide(z_i, limit), decide(z_q, limit)
+        count = np.ones(z_i.shape, dtype=bool)
+    else:
+        ring = 5504 if qam64 else 896
+        u_i, u_q = z_i >> 4, z_q >> 4
+        count = u_i * u_i + u_q * u_q >= ring
+        d_i = np.where(z_i >= 0, limit, -limit)
+        d_q = np.where(z_q >= 0, limit, -limit)
+    terms = z_q * d_i - z_i * d_q
+    return int(np.sum(np.where(count, terms, 0)))
+
+
+def rsh(value, shift):
+    if shift == 0:
+        return value
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def mse_block(z_i, z_q, qam64, symbols):
+    limit = 7 if qam64 else 3
+    es = 42 if qam64 else 10
+    e_i = z_i - 128 * decide(z_i, limit)
+    e_q = z_q - 128 * decide(z_q, limit)
+    total = int(np.sum(e_i * e_i + e_q * e_q))
+    k = (2 ** 27 + symbols * es) // (2 * symbols * es)
+    return min(65535, (total * k + (1 << 23)) >> 24)
+
+
+def mse_outputs(mf, order):
+    """SNR estimate (16-bit two's complement) and noise scale of a running MSE."""
+    m = (mf + (1 << 15)) >> 16
+    m1 = max(m, 1)
+    p = m1.bit_length() - 1
+    f = ((m1 << (15 - p)) >> 7) - 256
+    snr = ((16 - p) * SNR_LOG2 - SNR_LT[f] + 128) >> 8
+    rq = NOISE_RQ[order][f]
+    if p <= 9:
+        ns = min((1 << 20) - 1, rq << (9 - p))
+    else:
+        ns = rsh(rq, p - 9)
+    return snr & 0xFFFF, ns
+
+
+def demap_block(z_i, z_q, qam64, rotation, noise_scale):
+    """LLRs of one block as an int packed as on the stream."""
+    a = np.asarray(z_i, dtype=np.int64)
+    b = np.asarray(z_q, dtype=np.int64)
+    x_i, x_q = {0: (a, b), 1: (-b, a), 2: (-a, -b), 3: (b, -a)}[rotation]
+    order = 64 if qam64 else 16
+    table = DEMAP_TABLE[order]
+    bits = 3 if qam64 else 2
+    low, high = (-4, 3) if qam64 else (-2, 1)
+    llrs = []
+    for x in (x_i, x_q):
+        q = np.clip(x >> 8, low, high)
+        for bit in range(bits):
+            h = np.array([table[int(region)][bit][0] for region in q], dtype=np.int64)
+            k = np.array([table[int(region)][bit][1] for region in q], dtype=np.int64)
+            metric = 4 * h * x - 1024 * k
+            llrs.append(saturate((metric * noise_scale + (1 << 18)) >> 19, LLR_W))
+    per_symbol = np.stack(llrs, axis=1)  # symbol, label bit
+    width = LLR_W * per_symbol.shape[1]
+    word = 0
+    for symbol, values in enumerate(per_symbol.tolist()):
+        for bit, value in enumerate(values):
+            word |= (value & 0x1F) << (width * symbol + LLR_W * bit)
+    return word, per_symbol
+
+
+def lms_rd_error(a, b, qam64):
+    rings = (2, 10, 18, 26, 34, 50, 58, 74, 98) if qam64 else (2, 10, 18)
+    mids = (6, 14, 22, 30, 42, 54, 66, 86) if qam64 else (6, 14)
+    shift_q = 6 if qam64 else 4
+    s = a * a + b * b
+    ring = np.full(s.shape, rings[0], dtype=np.int64)
+    for mid, above in zip(mids, rings[1:]):
+        ring = np.where(s >= mid << 14, above, ring)
+    r = saturate(((ring << 14) + 64 - s) >> 7, 14)
+    shift = 7 + shift_q
+    e_i = saturate((a * r + (1 << (shift - 1))) >> shift, SOFT_W)
+    e_q = saturate((b * r + (1 << (shift - 1))) >> shift, SOFT_W)
+    return e_i, e_q
+
+
+def lms_dd_error(a, b, za, zb, theta, qam64):
+    limit = 7 if qam64 else 3
+    d_i, d_q = decide(za, limit), decide(zb, limit)
+    cosine, sine = cos_sin(theta)
+    re = d_i * cosine - d_q * sine
+    im = d_i * sine + d_q * cosine
+    e_i = saturate((re + 16 - 32 * a) >> 5, SOFT_W)
+    e_q = saturate((im + 16 - 32 * b) >> 5, SOFT_W)
+    return e_i, e_q
+
+
+def guard_direction(tap_c, tap_d, thresh):
+    energy = tap_c * tap_c + tap_d * tap_d
+    offset = np.arange(TAPS, dtype=np.int64) - CENTRE
+    n = int(np.sum(offset * energy))
+    w = int(np.sum(energy))
+    if 64 * n > thresh * w:
+        return 1
+    if 64 * n < -thresh * w:
+        return -1
+    return 0
+
+
+def clamp_lms(config):
+    config = replace(config)
+    config.step_k = min(max(config.step_k, 6), 16)
+    config.guard_holdoff = max(config.guard_holdoff, D_LMS)
+    return config
+
+
+# TAP BANK
+@dataclass
+class BankView:
+    """Active bank after the events of one cycle."""
+    active: int
+    acc_i: np.ndarray
+    acc_q: np.ndarray
+    p: int
+
+
+class TapBank:
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.acc_i = np.zeros((2, TAPS), dtype=np.int64)
+        self.acc_q = np.zeros((2, TAPS), dtype=np.int64)
+        self.acc_i[:, CENTRE] = SPIKE
+        self.p = [0, 0]
+        self.active = 0
+        self.snapshot = [0] * 32
+        self.armed = True
+
+    def view(self):
+        bank = self.active
+        return BankView(bank, self.acc_i[bank].copy(), self.acc_q[bank].copy(), self.p[bank])
+
+    def bank_words(self, bank):
+        words = []
+        for tap in range(TAPS):
+            low = int(self.acc_i[bank, tap] >> 12) & 0xFFFF
+            high = int(self.acc_q[bank, tap] >> 12) & 0xFFFF
+            words.append(high << 16 | low)
+        words.append(self.p[bank])
+        return words + [0] * 6
+
+    def step(self, rst_n, apply, bank_sel, shift, update, write, snap_req):
+        """Events of one cycle in the order of the notes; returns the flags."""
+        events = {"swap": 0, "shift": 0, "slip": 0, "sat": 0, "update": 0, "snap": 0}
+        if not rst_n:
+            self.reset()
+            return events
+        start = self.active
+        if apply and bank_sel != self.active:
+            self.active ^= 1
+            events["swap"] = 1
+        elif shift:
+            bank = self.active
+            for acc in (self.acc_i, self.acc_q):
+                row = acc[bank].copy()
+                if shift > 0:
+                    acc[bank, :-1] = row[1:]
+                    acc[bank, -1] = 0
+                else:
+                    acc[bank, 1:] = row[:-1]
+                    acc[bank, 0] = 0
+            new_p = self.p[bank] - shift
+            events["shift"] = shift
+            events["slip"] = int(new_p in (-1, 2))
+            self.p[bank] = new_p % 2
+        elif update is not None and update["bank"] == self.active:
+            bank = self.active
+            limit = 1 << (TAP_ACC_W - 1)
+            sums_i = self.acc_i[bank] + update["delta_i"]
+            sums_q = self.acc_q[bank] + update["delta_q"]
+            over = np.any((sums_i < -limit) | (sums_i >= limit) |
+                          (sums_q < -limit) | (sums_q >= limit))
+            events["sat"] = int(over)
+            events["update"] = 1
+            self.acc_i[bank] = np.clip(sums_i, -limit, limit - 1)
+            self.acc_q[bank] = np.clip(sums_q, -limit, limit - 1)
+        if write is not None and write.bank != start and write.index <= TAP_INDEX_P:
+            value_i = write.wdata & 0xFFFF
+            value_q = write.wdata >> 16 & 0xFFFF
+            if write.index == TAP_INDEX_P:
+                self.p[write.bank] = write.wdata & 1
+            else:
+                self.acc_i[write.bank, write.index] = (value_i - ((value_i & 0x8000) << 1)) << 12
+                self.acc_q[write.bank, write.index] = (value_q - ((value_q & 0x8000) << 1)) << 12
+        if snap_req and self.armed:
+            self.snapshot = self.bank_words(self.active)
+            self.armed = False
+            events["snap"] = 1
+        if not snap_req:
+            self.armed = True
+        return events
+
+
+# OUTPUTS
+@dataclass
+class FfeOut:
+    valid: int = 0
+    apply: int = 0
+    y_i: np.ndarray = None
+    y_q: np.ndarray = None
+    swap: int = 0
+    slip: int = 0
+    p: int = 0
+    block: int = None
+
+
+@dataclass
+class CprOut:
+    valid: int = 0
+    apply: int = 0
+    z_i: np.ndarray = None
+    z_q: np.ndarray = None
+    y_i: np.ndarray = None
+    y_q: np.ndarray = None
+    theta: int = 0
+    swap: int = 0
+    slip: int = 0
+    qam64: int = 0
+    block: int = None
+
+
+@dataclass
+class MseOut:
+    valid: int = 0
+    apply: int = 0
+    mse: int = 0xFFFF
+    snr_db: int = 0
+    noise_scale: int = 820
+
+
+@dataclass
+class DemapOut:
+    valid: int = 0
+    apply: int = 0
+    llr: int = 0
+    qam64: int = 0
+    swap: int = 0
+    slip: int = 0
+    block: int = None
+    values: np.ndarray = None
+
+
+@dataclass
+class LmsOut:
+    dd_mode: int = 0
+    mode_change: int = 0
+    slip: int = 0
+    shift_valid: int = 0
+    shift_dir: int = 0
+    upd_valid: int = 0
+    upd_bank: int = 0
+    upd_delta_i: np.ndarray = None
+    upd_delta_q: np.ndarray = None
+
+
+@dataclass
+class BankOut:
+    active_bank: int = 0
+    acc_i: np.ndarray = None
+    acc_q: np.ndarray = None
+    tap_sat: int = 0
+    snap_done: int = 0
+
+
+@dataclass
+class EqOut:
+    ffe: FfeOut = field(default_factory=FfeOut)
+    cpr: CprOut = field(default_factory=CprOut)
+    mse: MseOut = field(default_factory=MseOut)
+    demap: DemapOut = field(default_factory=DemapOut)
+    lms: LmsOut = field(default_factory=LmsOut)
+    bank: BankOut = field(default_factory=BankOut)
+
+
+# MODEL
+class Equalizer:
+    """Units 7 to 9 of the 2-sps top. Each step takes the inputs of one cycle
+    and returns what the units drive in the next. A block is named by the
+    cycle in which it is at the FFE input."""
+
+    KEEP = 64  # cycles of history kept
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.symbols = lanes // 2
+        self.err_symbols = lanes // 14
+        self.hist = -(-24 // lanes)
+        self.recip = (2 ** 17 + self.symbols) // (2 * self.symbols)
+        self.cycle = 0
+        self.bank = TapBank()
+        self.resets = {}  # cycle: (hard, any)
+        self.x_log = {}
+        self.views = {}
+        self.bank_events = {}
+        self.ffe_blocks = {}
+        self.cpr_blocks = {}
+        self.demap_blocks = {}
+        self.cpr_updates = {}
+        self.mse_updates = {}
+        self.mf_log = {}
+        self.gradients = {}
+        self.power_log = {}
+        self.shift_log = {}
+        self.ms = {}
+        self.mode_log = {}
+        self.statistics = {"updates": 0, "shifts": 0, "slips": 0, "mode_changes": 0,
+                           "saturations": 0, "swaps": 0, "dd_blocks": 0, "rd_blocks": 0,
+                           "frozen": 0, "suppressed": 0, "upper_rail": 0, "lower_rail": 0}
+        self.events = []  # (cycle, text) of notable events
+        self.mode_change = 0
+        self.decision = 0
+        self._reset_state(hard=True)
+        self.current = self._initial_outputs()
+
+    def _reset_state(self, hard):
+        self.cpr_acc = 0
+        self.cpr_int = 0
+        self.mf = MF_MAX
+        self.mse_order = 0
+        self.mode = 0
+        self.m = 0
+        self.power = 0
+        self.power_loaded = False
+        self.hold = 0
+        if hard:
+            self.cpr_active = CprConfig()
+            self.cpr_qam64 = 0
+            self.mse_active = MseConfig()
+            self.mse_qam64 = 0
+            self.demap_active = DemapConfig()
+            self.lms_active = clamp_lms(LmsConfig())
+            self.flag_swap = 0
+            self.flag_slip = 0
+
+    def _initial_outputs(self):
+        view = self.bank.view()
+        out = EqOut()
+        out.bank = BankOut(view.active, view.acc_i, view.acc_q, 0, 0)
+        out.lms = LmsOut()
+        snr, ns = mse_outputs(MF_MAX, 0)
+        out.mse = MseOut(0, 0, 0xFFFF, snr, ns)
+        return out
+
+    # HISTORY
+    def quiet(self, first, last, hard_only=False):
+        """True when no reset (or no i_rst_n) was seen in cycles first..last."""
+        for cycle in range(first, last + 1):
+            hard, any_reset = self.resets.get(cycle, (True, True))
+            if (hard if hard_only else any_reset):
+                return False
+        return True
+
+    def x_valid_run(self, first, last):
+        return all(self.x_log.get(cycle, (0,))[0] for cycle in range(first, last + 1))
+
+    def extended(self, block):
+        """The 24 samples before ``block`` followed by the block."""
+        parts_i, parts_q = [], []
+        for cycle in range(block - self.hist, block + 1):
+            entry = self.x_log.get(cycle)
+            if entry is None or entry[2] is None:
+                zeros = np.zeros(self.lanes, dtype=np.int64)
+                parts_i.append(zeros)
+                parts_q.append(zeros)
+            else:
+                parts_i.append(entry[2])
+                parts_q.append(entry[3])
+        ext_i = np.concatenate(parts_i)[-(self.lanes + 24):]
+        ext_q = np.concatenate(parts_q)[-(self.lanes + 24):]
+        return ext_i, ext_q
+
+    def swap_seen(self, cycle):
+        """Change of o_active_bank seen by the LMS in ``cycle``."""
+        now = self.views.get(cycle - 1)
+        before = self.views.get(cycle - 2)
+        if now is None or before is None:
+            return False
+        return now.active != before.active
+
+    # STEP
+    def step(self, cyc):
+        c = self.cycle
+        hard = not cyc.rst_n
+        any_reset = hard or bool(cyc.soft_rst)
+        self.resets[c] = (hard, any_reset)
+        cur = self.current
+        pending = cyc.pending if cyc.pending is not None else EqConfig()
+
+        # TAP BANK EVENTS
+        shift = 0
+        if cur.lms.shift_valid:
+            shift = -1 if cur.lms.shift_dir else 1
+        update = None
+        if cur.lms.upd_valid:
+            update = {"bank": cur.lms.upd_bank, "delta_i": cur.lms.upd_delta_i,
+                      "delta_q": cur.lms.upd_delta_q}
+        events = self.bank.step(cyc.rst_n, cyc.x_apply, pending.ffe.bank_sel, shift,
+                                update, cyc.tap_write, cyc.snap_req)
+        self.bank_events[c] = events
+        view = self.bank.view()
+        self.views[c] = view
+        if events["swap"]:
+            self.statistics["swaps"] += 1
+            self.events.append((c, f"bank swap to {view.active}"))
+        if events["shift"]:
+            self.statistics["shifts"] += 1
+            self.events.append((c, f"guard shift s={events['shift']:+d} p'={view.p}"
+                                   f"{' slip' if events['slip'] else ''}"))
+        if events["slip"]:
+            self.statistics["slips"] += 1
+        if events["sat"]:
+            self.statistics["saturations"] += 1
+            limit = 1 << (TAP_ACC_W - 1)
+            for acc in (view.acc_i, view.acc_q):
+                self.statistics["upper_rail"] += int(np.any(acc == limit - 1))
+                self.statistics["lower_rail"] += int(np.any(acc == -limit))
+        if events["update"]:
+            self.statistics["updates"] += 1
+
+        # FFE INPUT
+        x_i = None if cyc.x_i is None else np.asarray(cyc.x_i, dtype=np.int64)
+        x_q = None if cyc.x_q is None else np.asarray(cyc.x_q, dtype=np.int64)
+        self.x_log[c] = (int(bool(cyc.x_valid) and not any_reset), int(bool(cyc.x_apply)), x_i, x_q)
+        candidate = (self.x_log[c][0] and self.x_valid_run(c - self.hist, c)
+                     and self.quiet(c - self.hist, c))
+        block = {"candidate": candidate, "apply": int(bool(cyc.x_apply) and not hard),
+                 "p": view.p, "bank": view.active, "swap": events["swap"],
+                 "slip": events["slip"], "y_i": None, "y_q": None}
+        if candidate:
+            ext_i, ext_q = self.extended(c)
+            block["y_i"], block["y_q"] = ffe_block(ext_i, ext_q, tap_words(view.acc_i),
+                                                   tap_words(view.acc_q), view.p, self.symbols)
+        self.ffe_blocks[c] = block
+
+        # LMS ERROR COUNTER
+        if cur.ffe.valid:
+            self.ms[cur.ffe.block] = self.m
+        if any_reset:
+            self.m = 0
+        elif cur.ffe.valid:
+            self.m = (self.m + 1) % 7
+
+        # PHASE TRACKER INPUT
+        self._cpr_input(c, cur, pending, any_reset)
+
+        # MSE AND DEMAPPER INPUT
+        self._mse_demap_input(c, cur, pending)
+
+        # LMS
+        self._lms_block(c, cur, pending, any_reset)
+        self._guard(c, cur, pending, any_reset)
+
+        # POWER ESTIMATE
+        if any_reset:
+            self.power_loaded = False
+        elif cyc.x_valid and x_i is not None:
+            lanes = list(POWER_LANES)
+            w = int(np.sum(x_i[lanes] ** 2 + x_q[lanes] ** 2))
+            if self.power_loaded:
+                self.power = self.power - ((self.power + 16) >> 5) + w
+            else:
+                self.power = 32 * w
+                self.power_loaded = True
+        self.power_log[c] = (self.power, self.power_loaded)
+
+        # LOOP STATE AT THE EDGE
+        self.mf_log[c] = (self.mf, self.mse_order)
+        loop = self.cpr_updates.pop(c, None)
+        if loop is not None and loop["valid"] and self.quiet(loop["block"], c):
+            self.cpr_acc = (self.cpr_acc + loop["p"] + self.cpr_int) & 0xFFFFFFFF
+            self.cpr_int = saturate(self.cpr_int + loop["i"], 28)
+        average = self.mse_updates.pop(c, None)
+        mse_valid = 0
+        if average is not None and average["valid"] and self.quiet(average["block"], c):
+            delta = (average["m"] << 16) - self.mf
+            self.mf = self.mf + rsh(delta, average["shift"])
+            self.mse_order = average["order"]
+            mse_valid = 1
+        if any_reset:
+            self._reset_state(hard)
+        if hard:
+            self.bank_events[c] = {"swap": 0, "shift": 0, "slip": 0, "sat": 0, "update": 0,
+                                   "snap": 0}
+
+        self.current = self._outputs(c, mse_valid, hard)
+        self.cycle = c + 1
+        self._trim(c)
+        return self.current
+
+    def _cpr_input(self, c, cur, pending, any_reset):
+        ffe = cur.ffe
+        if ffe.apply:
+            self.cpr_active = replace(pending.cpr)
+            self.cpr_qam64 = pending.demap.qam64
+        theta = ((self.cpr_acc + (1 << 19)) >> 20) & 0xFFF
+        dd_mode = cur.lms.dd_mode
+        entry = {"valid": ffe.valid, "apply": ffe.apply, "theta": theta, "swap": ffe.swap,
+                 "slip": ffe.slip, "qam64": self.cpr_qam64, "block": ffe.block,
+                 "y_i": ffe.y_i, "y_q": ffe.y_q, "z_i": None, "z_q": None, "dd": dd_mode}
+        if ffe.valid:
+            z_i, z_q = cpr_rotate(ffe.y_i, ffe.y_q, theta)
+            entry["z_i"], entry["z_q"] = z_i, z_q
+            error = cpr_detector(z_i, z_q, dd_mode, self.cpr_qam64)
+            if dd_mode:
+                gain_shift = 0 if self.cpr_qam64 else 2
+            else:
+                gain_shift = 3
+            v = (error << gain_shift) * self.recip
+            self.cpr_updates[c + CPR_LOOP_DELAY - 1] = {
+                "valid": 1, "block": c, "p": rsh(v, self.cpr_active.kp_shift),
+                "i": rsh(v, self.cpr_active.ki_shift)}
+        self.cpr_blocks[c] = entry
+
+    def _mse_demap_input(self, c, cur, pending):
+        cpr = cur.cpr
+        if cpr.apply:
+            self.mse_active = replace(pending.mse)
+            self.mse_qam64 = pending.demap.qam64
+            self.demap_active = replace(pending.demap)
+        entry = {"valid": cpr.valid, "apply": cpr.apply, "swap": cpr.swap, "slip": cpr.slip,
+                 "qam64": self.demap_active.qam64, "block": cpr.block, "llr": 0,
+                 "values": None}
+        if cpr.valid:
+            m = mse_block(cpr.z_i, cpr.z_q, self.mse_qam64, self.symbols)
+            self.mse_updates[c + MSE_LATENCY - 1] = {
+                "valid": 1, "block": c, "m": m, "shift": self.mse_active.avg_shift,
+                "order": self.mse_qam64}
+            entry["llr"], entry["values"] = demap_block(
+                cpr.z_i, cpr.z_q, self.demap_active.qam64, self.demap_active.rotation,
+                cur.mse.noise_scale)
+        self.demap_blocks[c] = entry
+
+    def _lms_block(self, c, cur, pending, any_reset):
+        zc = cur.cpr
+        if zc.apply:
+            self.lms_active = clamp_lms(pending.lms)
+        settings = self.lms_active
+        mode = self.mode
+        self.mode_log[c] = mode
+        self.mode_change = 0
+        if zc.valid and not any_reset:
+            u = zc.block
+            self.statistics["dd_blocks" if mode else "rd_blocks"] += 1
+            self.gradients[u] = self._gradient(u, zc, mode, settings, c)
+            if settings.force_mode == FORCE_RD:
+                new_mode = 0
+            elif settings.force_mode == FORCE_DD:
+                new_mode = 1
+            elif mode == 0:
+                new_mode = int(cur.mse.mse < settings.mse_enter)
+            else:
+                new_mode = int(not cur.mse.mse > settings.mse_exit)
+            if new_mode != mode:
+                self.mode = new_mode
+                self.mode_change = 1
+                self.statistics["mode_changes"] += 1
+                self.events.append((c, f"LMS mode {'DD' if new_mode else 'RD'}"))
+
+    def _gradient(self, u, zc, mode, settings, c):
+        ffe = self.ffe_blocks.get(u)
+        result = {"valid": 0, "block": u}
+        if ffe is None or not ffe["candidate"] or u not in self.ms:
+            return result
+        m = self.ms[u]
+        j = 7 * np.arange(self.err_symbols) + m
+        a, b = zc.y_i[j], zc.y_q[j]
+        qam64 = zc.qam64
+        if mode:
+            e_i, e_q = lms_dd_error(a, b, zc.z_i[j], zc.z_q[j], zc.theta, qam64)
+        else:
+            e_i, e_q = lms_rd_error(a, b, qam64)
+        ext_i, ext_q = self.extended(u)
+        index = 2 * j[:, None] + ffe["p"] - np.arange(TAPS)[None, :] + 24
+        xi, xq = ext_i[index], ext_q[index]
+        g_i = np.sum(e_i[:, None] * xi + e_q[:, None] * xq, axis=0)
+        g_q = np.sum(e_q[:, None] * xi - e_i[:, None] * xq, axis=0)
+
+        power, loaded = self.power_log.get(u + D_LMS - 10, (0, False))
+        power_n = self.err_symbols * max(power, 1 << 15)
+        lead = power_n.bit_length() - 1
+        index_r = (power_n >> (lead - 6)) - 64
+        gain = LMS_GAIN_DD if mode else LMS_GAIN_RD[qam64]
+        factor = (LMS_RECIP[index_r] * gain + 512) >> 10
+        shift = lead + settings.step_k - 17
+        g_i = (g_i * factor + (1 << (shift - 1))) >> shift
+        g_q = (g_q * factor + (1 << (shift - 1))) >> shift
+        return {"valid": 1, "block": u, "g_i": g_i, "g_q": g_q, "bank": ffe["bank"],
+                "freeze": settings.freeze, "leak": settings.leak_shift, "mode": mode,
+                "power": power, "loaded": loaded, "e_i": e_i, "e_q": e_q, "m": m}
+
+    def _guard(self, c, cur, pending, any_reset):
+        settings = self.lms_active
+        seen = self.swap_seen(c)
+        tap_view = self.views.get(c + 1 - GUARD_LATENCY)
+        decided = 0
+        if (settings.guard_en and self.hold == 0 and not seen and not any_reset
+                and tap_view is not None and self.quiet(c - 5, c - 1)):
+            decided = guard_direction(tap_words(tap_view.acc_i), tap_words(tap_view.acc_q),
+                                      settings.guard_thresh)
+        if any_reset:
+            self.hold = 0
+        elif decided or seen:
+            self.hold = settings.guard_holdoff
+        else:
+            self.hold = max(self.hold - 1, 0)
+        self.decision = decided
+
+    def _outputs(self, c, mse_valid, hard):
+        nxt = c + 1
+        out = EqOut()
+
+        # TAP BANK
+        view = self.views[c]
+        events = self.bank_events[c]
+        snap_done = self.bank_events.get(c - 1, {}).get("snap", 0) and self.quiet(c, c, True)
+        out.bank = BankOut(view.active, view.acc_i, view.acc_q, events["sat"], int(snap_done))
+
+        # FFE
+        b = nxt - FFE_LATENCY
+        block = self.ffe_blocks.get(b)
+        ffe = FfeOut(block=b)
+        if block is not None:
+            if self.quiet(b, c, True):
+                self.flag_swap |= block["swap"]
+                self.flag_slip |= block["slip"]
+            valid = block["candidate"] and self.quiet(b - self.hist, c)
+            ffe.apply = int(block["apply"] and self.quiet(b, c, True))
+            ffe.p = block["p"]
+            if valid:
+                ffe.valid = 1
+                ffe.y_i, ffe.y_q = block["y_i"], block["y_q"]
+                ffe.swap, ffe.slip = self.flag_swap, self.flag_slip
+                self.flag_swap = self.flag_slip = 0
+        if hard:
+            self.flag_swap = self.flag_slip = 0
+        out.ffe = ffe
+
+        # PHASE TRACKER
+        n = nxt - CPR_LATENCY
+        entry = self.cpr_blocks.get(n)
+        cpr = CprOut(block=None)
+        if entry is not None:
+            cpr.valid = int(bool(entry["valid"]) and self.quiet(n, c))
+            cpr.apply = int(bool(entry["apply"]) and self.quiet(n, c, True))
+            cpr.theta = entry["theta"] if self.quiet(n, c, True) else 0
+            cpr.z_i, cpr.z_q = entry["z_i"], entry["z_q"]
+            cpr.y_i, cpr.y_q = entry["y_i"], entry["y_q"]
+            cpr.swap, cpr.slip = entry["swap"], entry["slip"]
+            cpr.qam64, cpr.block = entry["qam64"], entry["block"]
+        out.cpr = cpr
+
+        # MSE
+        mse = MseOut()
+        mse.valid = mse_valid
+        source = self.demap_blocks.get(nxt - MSE_LATENCY)
+        mse.apply = int(source is not None and bool(source["apply"])
+                        and self.quiet(nxt - MSE_LATENCY, c, True))
+        mse.mse = (self.mf + (1 << 15)) >> 16
+        older = self.mf_log.get(nxt - MSE_OUT_DELAY)
+        if older is None or not self.quiet(nxt - MSE_OUT_DELAY, c):
+            mse.snr_db, mse.noise_scale = mse_outputs(MF_MAX, 0)
+        else:
+            mse.snr_db, mse.noise_scale = mse_outputs(*older)
+        out.mse = mse
+
+        # DEMAPPER
+        n = nxt - DEMAP_LATENCY
+        entry = self.demap_blocks.get(n)
+        demap = DemapOut()
+        if entry is not None:
+            demap.valid = int(bool(entry["valid"]) and self.quiet(n, c))
+            demap.apply = int(bool(entry["apply"]) and self.quiet(n, c, True))
+            demap.llr, demap.values = entry["llr"], entry["values"]
+            demap.qam64, demap.swap, demap.slip = entry["qam64"], entry["swap"], entry["slip"]
+            demap.block = entry["block"]
+        out.demap = demap
+
+        # LMS
+        lms = LmsOut(dd_mode=self.mode, mode_change=self.mode_change)
+        lms.slip = self.bank_events.get(c - 1, {}).get("slip", 0) if self.quiet(c - 1, c, True) else 0
+        if self.decision and not self.swap_seen(nxt):
+            lms.shift_valid = 1
+            lms.shift_dir = int(self.decision < 0)
+        self.shift_log[nxt] = lms.shift_valid
+        u = nxt - D_LMS
+        gradient = self.gradients.get(u)
+        if gradient is not None and gradient["valid"]:
+            # A decision leaving in cycle u + D_LMS suppresses the write too,
+            # also when a swap cancels it there
+            shifted = (any(self.shift_log.get(t, 0) for t in range(u + 1, u + D_LMS))
+                       or bool(self.decision))
+            if not self.quiet(u - self.hist, c):
+                pass
+            elif gradient["freeze"]:
+                self.statistics["frozen"] += 1
+            elif shifted:
+                self.statistics["suppressed"] += 1
+            else:
+                leak_view = self.views[c - 1] if (c - 1) in self.views else view
+                delta_i, delta_q = gradient["g_i"], gradient["g_q"]
+                if gradient["leak"]:
+                    delta_i = delta_i - rsh(leak_view.acc_i, gradient["leak"])
+                    delta_q = delta_q - rsh(leak_view.acc_q, gradient["leak"])
+                lms.upd_valid = 1
+                lms.upd_bank = gradient["bank"]
+                lms.upd_delta_i = saturate(delta_i, TAP_ACC_W)
+                lms.upd_delta_q = saturate(delta_q, TAP_ACC_W)
+        out.lms = lms
+        return out
+
+    def _trim(self, c):
+        old = c - self.KEEP
+        for log in (self.resets, self.x_log, self.views, self.bank_events, self.ffe_blocks,
+                    self.cpr_blocks, self.demap_blocks, self.mf_log, self.gradients,
+                    self.power_log, self.shift_log, self.ms, self.mode_log):
+            for key in [key for key in log if key < old]:
+                del log[key]
+
+    # FIRMWARE VIEW
+    def snapshot_word(self, index):
+        return self.bank.snapshot[index & 31]
+
+    def active_bank(self):
+        return self.bank.active
+
+    def bank_word(self, bank, index):
+        return self.bank.bank_words(bank)[index]
