@@ -489,6 +489,7 @@ class LmsOut:
     shift_valid: int = 0
     shift_dir: int = 0
     upd_valid: int = 0
+    apply: int = 0
     upd_bank: int = 0
     upd_delta_i: np.ndarray = None
     upd_delta_q: np.ndarray = None
@@ -924,6 +925,11 @@ class Equalizer:
             lms.shift_dir = int(self.decision < 0)
         self.shift_log[nxt] = lms.shift_valid
         u = nxt - D_LMS
+
+        # The tag leaves with the update port, six cycles after the tracker
+        tagged = self.cpr_blocks.get(nxt - D_LMS + FFE_LATENCY)
+        lms.apply = int(tagged is not None and bool(tagged["apply"])
+                        and self.quiet(nxt - D_LMS + FFE_LATENCY, c, True))
         gradient = self.gradients.get(u)
         if gradient is not None and gradient["valid"]:
             # A decision leaving in cycle u + D_LMS suppresses the write too,

@@ -306,6 +306,7 @@ class EqEnv:
         if lms.shift_valid:
             self.same("lms", c, "o_shift_dir", lms.shift_dir)
         if self.check_lms_port:
+            self.same("lms", c, "o_apply", lms.apply)
             self.same("lms", c, "o_upd_valid", lms.upd_valid)
             if lms.upd_valid:
                 self.same("lms", c, "o_upd_bank", lms.upd_bank)
