@@ -1,0 +1,573 @@
+import os
+import time
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
+
+from apb import ApbMaster
+from model import float_rx, stimulus, targets
+
+LANES = int(os.environ.get("BQK_LANES", "140"))
+SEED = int(os.environ.get("BQK_SEED", "1"))
+SYMBOLS = LANES // 2
+PERIOD_PS = 2500
+RESULTS = Path("targets.tsv")
+
+# REQUIREMENTS
+LATENCY_LIMIT = 64  # cycles, ADC to LLR
+THROUGHPUT_CYCLES = 10_000
+ACCURACY_BOUND_DB = 0.5
+CONVERGENCE_SYMBOLS = 30_000
+CONVERGENCE_BOUND_DB = 1.0
+
+# REGISTERS
+CTRL = 0x008
+CMD = 0x00C
+STATUS = 0x010
+AGC_CTRL = 0x100
+AGC_GAIN_SET = 0x104
+CARRIER_CTRL = 0x110
+NCO_FREQ = 0x118
+FFE_CTRL = 0x120
+LMS_CTRL = 0x130
+LMS_MSE_ENTER = 0x134
+LMS_MSE_EXIT = 0x138
+GUARD_CTRL = 0x13C
+CPR_CTRL = 0x140
+MSE_CTRL = 0x148
+TAP_INDEX = 0x200
+TAP_WDATA = 0x204
+LOST_VALID_COUNT = 0x308
+DROP_COUNT = 0x30C
+SLIP_COUNT = 0x310
+MODE_CHANGE_COUNT = 0x314
+MSE = 0x388
+SNR_DB = 0x38C
+
+CMD_APPLY = 1
+STATUS_APPLY_BUSY = 1
+STATUS_DD_MODE = 4
+TUSER_DISC = 1
+TUSER_SLIP = 2
+
+
+def lms_ctrl(step_k=10, freeze=0, force_mode=0, guard_en=0, leak_shift=0):
+    return step_k | freeze << 8 | force_mode << 9 | guard_en << 12 | leak_shift << 16
+
+
+def record_result(test, quantity, measured, requirement, unit, passed):
+    """One line of the results file in the suite's build folder."""
+    new = not RESULTS.exists()
+    with RESULTS.open("a") as results:
+        if new:
+            results.write("test\tquantity\tmeasured\trequirement\tunit\tresult\n")
+        results.write(f"{test}\t{quantity}\t{measured}\t{requirement}\t{unit}\t"
+                      f"{'pass' if passed else 'FAIL'}\n")
+
+
+class TopEnv:
+    """Clock, ADC driver, output monitor and register access for bqk_top."""
+
+    def __init__(self, dut, name):
+        self.dut = dut
+        self.name = name
+        self.apb = ApbMaster(dut)
+        self.words = []
+        self.position = 0
+        self.valid = 0
+        self.cycle = 0
+        self.start_ps = None
+        self.first_adc_cycle = None
+        self.tvalid = []  # o_tvalid of every cycle
+        self.tuser = {}  # o_tuser of every beat
+        self.probes = {}  # name -> (handle, valid handle, list of (cycle, word))
+        self.flags = {}  # name -> (handle, list of cycles with the flag high)
+        self.started = time.monotonic()
+        self.stopped = False
+
+    def log(self, text):
+        self.dut._log.info(f"{self.name} [{time.monotonic() - self.started:.1f} s]: {text}")
+
+    # CLOCK AND DRIVER
+    async def start(self, words):
+        self.words = words
+        cocotb.start_soon(Clock(self.dut.i_clk, PERIOD_PS, unit="ps").start())
+        self.dut.i_rst_n.value = 0
+        self.dut.i_adc_valid.value = 0
+        self.dut.i_adc_data.value = 0
+        self.dut.i_tready.value = 1
+        await RisingEdge(self.dut.i_clk)
+        self.start_ps = get_sim_time("ps")
+        for _ in range(4):
+            await RisingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        self.valid = 1
+        cocotb.start_soon(self.clock_loop())
+        await RisingEdge(self.dut.i_clk)
+
+    def cycle_now(self):
+        return round((get_sim_time("ps") - self.start_ps) / PERIOD_PS)
+
+    async def clock_loop(self):
+        dut = self.dut
+        while not self.stopped:
+            cycle = self.cycle_now()
+            self.cycle = cycle
+            if self.valid:
+                if self.first_adc_cycle is None:
+                    self.first_adc_cycle = cycle
+                dut.i_adc_data.value = self.words[self.position % len(self.words)]
+                self.position += 1
+            dut.i_adc_valid.value = self.valid
+            await ReadOnly()
+            tvalid = dut.o_tvalid.value
+            beat = int(tvalid) if tvalid.is_resolvable else 0
+            self.tvalid.append((cycle, beat))
+            if beat:
+                self.tuser[cycle] = int(dut.o_tuser.value)
+            for handle, valid, records in self.probes.values():
+                if valid.value.is_resolvable and int(valid.value):
+                    records.append((cycle, handle.value.to_unsigned()))
+            for handle, cycles in self.flags.values():
+                if handle.value.is_resolvable and int(handle.value):
+                    cycles.append(cycle)
+            await RisingEdge(dut.i_clk)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.i_clk)
+
+    def adc_block(self, cycle):
+        """Index of the code block presented in ``cycle`` (valid held high)."""
+        return cycle - self.first_adc_cycle
+
+    # PROBES
+    def probe(self, name, handle, valid):
+        self.probes[name] = (handle, valid, [])
+
+    def stop_probe(self, name):
+        return self.probes.pop(name)[2]
+
+    def flag(self, name, handle):
+        self.flags[name] = (handle, [])
+
+    # REGISTERS
+    async def write(self, address, data):
+        await self.apb.write(address, data)
+        return self.cycle_now()
+
+    async def read(self, address):
+        return await self.apb.read(address)
+
+    async def wait_not_busy(self, limit=200):
+        for _ in range(limit):
+            if not await self.read(STATUS) & STATUS_APPLY_BUSY:
+                return
+        raise AssertionError("STATUS.APPLY_BUSY stayed set")
+
+    async def apply(self, settings):
+        """Write shadows and APPLY; returns the cycle of the tagged ADC slot."""
+        await self.wait_not_busy()
+        for address, value in settings.items():
+            await self.write(address, value)
+        # The tag joins the slot presented in the cycle after the APPLY
+        # access, which is the cycle that starts at the edge the write ends on.
+        return await self.write(CMD, CMD_APPLY)
+
+    async def load_bank(self, bank, taps, p):
+        await self.wait_not_busy()
+        for index, word in enumerate(targets.tap_words(taps)):
+            await self.write(TAP_INDEX, index | bank << 8)
+            await self.write(TAP_WDATA, word)
+        await self.write(TAP_INDEX, targets.TAPS | bank << 8)
+        await self.write(TAP_WDATA, p)
+
+    def finish(self):
+        self.stopped = True
+        return time.monotonic() - self.started
+
+
+def base_settings(word, codes, carrier_shift=3):
+    """Gain override to the table scale, NCO at the link offset.
+
+    The NCO rotates by exp(-j 2 pi F n), so its word is the offset itself,
+    while the float receiver takes the negated word.
+    """
+    gain = int(round(256 * 256 / np.mean(codes)))
+    return {
+        AGC_CTRL: 0x82,
+        AGC_GAIN_SET: gain,
+        CARRIER_CTRL: carrier_shift << 4,
+        NCO_FREQ: (-word) % (1 << 32),
+    }
+
+
+def make_codes(rng, symbols, delay=0.0, **options):
+    link = stimulus.make_link(rng, symbols, stimulus.LinkConfig(**options))
+    codes = link.codes
+    if delay:
+        delayed = targets.fractional_delay(link.intensity, delay)
+        codes = stimulus.quantize(delayed, link.config.adc_scale, link.config.dark_level)
+    return link, codes
+
+
+async def measure_alignment(env, codes, word, fir, blocks=24):
+    """Offset of the DUT baseband against the float baseband.
+
+    Returns (offset, gain, field error in dB): DUT sample n of the block at the
+    NCO output in cycle c is float sample offset + LANES * (c - c_first) + n,
+    where c_first is the cycle of the first recorded block.
+    """
+    dut = env.dut
+    env.probe("nco_i", dut.u_nco.o_i, dut.u_nco.o_valid)
+    env.probe("nco_q", dut.u_nco.o_q, dut.u_nco.o_valid)
+    env.probe("field_i", dut.u_field.o_i, dut.u_field.o_valid)
+    env.probe("field_q", dut.u_field.o_q, dut.u_field.o_valid)
+    await env.cycles(blocks + 2)
+    records = {name: env.stop_probe(name) for name in ("nco_i", "nco_q", "field_i", "field_q")}
+    received = float_rx.receive(targets.float_intensity(codes), word, fir=fir)
+
+    def stream(name_i, name_q):
+        cycles = [cycle for cycle, _ in records[name_i]]
+        assert cycles and cycles[-1] - cycles[0] == len(cycles) - 1, "probe blocks not consecutive"
+        i = targets.unpack_words([word for _, word in records[name_i]], LANES, 10)
+        q = targets.unpack_words([word for _, word in records[name_q]], LANES, 10)
+        return cycles[0], (i + 1j * q).ravel() / targets.FIELD_SCALE
+
+    first, baseband = stream("nco_i", "nco_q")
+    offset, gain = targets.find_lag(baseband, received["baseband"])
+    _, field = stream("field_i", "field_q")
+    field_offset, field_gain = targets.find_lag(field, received["field"])
+    reference = received["field"][field_offset:field_offset + field.size]
+    field_error = float_rx.error_db(field, reference)
+    env.log(f"baseband offset {offset} (block cycle {first}), gain {abs(gain):.3f} at "
+            f"{np.degrees(np.angle(gain)):.1f} deg; field offset {field_offset}, "
+            f"field error {field_error:.1f} dB")
+    return first, offset, gain, field_error
+
+
+def float_taps_for_dut(taps, delay, gain, offset):
+    """Float taps and decision delay as DUT taps and window phase p."""
+    dut_taps = np.sqrt(10.0) * taps / gain
+    p = (delay - offset) % 2
+    return dut_taps, p
+
+
+def cpr_symbols(records_i, records_q):
+    """Phase tracker output blocks in constellation units, with their cycles."""
+    cycles = np.array([cycle for cycle, _ in records_i])
+    i = targets.unpack_words([word for _, word in records_i], SYMBOLS, 12)
+    q = targets.unpack_words([word for _, word in records_q], SYMBOLS, 12)
+    return cycles, (i + 1j * q) / targets.SOFT_SCALE
+
+
+# TESTS
+@cocotb.test()
+async def test_throughput_latency(dut):
+    """10,000 cycles with valid and TREADY high through swaps, mode switches,
+    freeze and guard slips: one beat every cycle and a fixed latency."""
+    rng = np.random.default_rng(SEED)
+    env = TopEnv(dut, "throughput and latency")
+    link, codes = make_codes(rng, 140_000)
+    word = stimulus.offset_word(link.offset_hz)
+    fir = targets.hilbert_firs()["least-squares 63"]
+    await env.start(targets.pack_blocks(codes, LANES))
+    env.flag("mode_change", dut.u_lms.o_mode_change)
+    env.flag("lms_slip", dut.u_lms.o_slip)
+    env.flag("ffe_swap", dut.u_ffe.o_swap)
+    env.flag("ffe_slip", dut.u_ffe.o_slip)
+
+    # settings and float taps
+    tags = {}
+    tags["base"] = await env.apply(base_settings(word, codes))
+    await env.cycles(120)
+    _, offset, gain, _ = await measure_alignment(env, codes, word, fir)
+    baseband = float_rx.receive(targets.float_intensity(codes), word, fir=fir)["baseband"]
+    snr, delay, taps = targets.best_float_ffe(baseband, link.symbols, 100, 30_000)
+    dut_taps, p = float_taps_for_dut(taps, delay, gain, offset)
+    env.log(f"float FFE {snr:.2f} dB at delay {delay}, p {p}")
+
+    # Automatic switching needs thresholds above the MSE this link reaches.
+    thresholds = {LMS_MSE_ENTER: 0x2000, LMS_MSE_EXIT: 0x3000}
+    events = []
+    swaps = []
+    bank = 0
+
+    async def swap(taps_to_load, settings, label):
+        nonlocal bank
+        bank ^= 1
+        await env.load_bank(bank, taps_to_load, p)
+        settings = dict(settings)
+        settings[FFE_CTRL] = bank
+        tag = await env.apply(settings)
+        swaps.append((label, tag))
+        events.append((tag, label))
+
+    await swap(dut_taps, {CARRIER_CTRL: 0x60, **thresholds}, "swap to float taps")
+    await env.cycles(600)
+    events.append((await env.apply({AGC_GAIN_SET: (await env.read(AGC_GAIN_SET)) + 2}),
+                   "shadow apply without swap"))
+    await env.cycles(200)
+    events.append((await env.apply({LMS_CTRL: lms_ctrl(force_mode=1)}), "force RD"))
+    await env.cycles(200)
+    events.append((await env.apply({LMS_CTRL: lms_ctrl()}), "automatic"))
+    await env.cycles(400)
+    events.append((await env.apply({LMS_CTRL: lms_ctrl(freeze=1)}), "freeze"))
+    await env.cycles(300)
+    events.append((await env.apply({LMS_CTRL: lms_ctrl()}), "unfreeze"))
+    await env.cycles(200)
+    await swap(targets.shift_taps(dut_taps, 3), {LMS_CTRL: lms_ctrl(guard_en=1)},
+               "swap to taps 3 places late, guard on")
+    await env.cycles(700)
+    await swap(targets.shift_taps(dut_taps, -3), {CPR_CTRL: 0x0A05},
+               "swap to taps 3 places early, guard on")
+    await env.cycles(700)
+    events.append((await env.apply({LMS_CTRL: lms_ctrl(force_mode=2, guard_en=1)}), "force DD"))
+    await env.cycles(300)
+    events.append((await env.apply({LMS_CTRL: lms_ctrl(force_mode=0, guard_en=1),
+                                    CPR_CTRL: 0x0A04}), "automatic"))
+    await env.cycles(300)
+    await swap(dut_taps, {MSE_CTRL: 5}, "swap to float taps")
+    while env.cycle < env.first_adc_cycle + THROUGHPUT_CYCLES - 400:
+        await env.cycles(300)
+        await swap(targets.shift_taps(dut_taps, int(rng.integers(-3, 4))),
+                   {LMS_CTRL: lms_ctrl(freeze=int(rng.integers(0, 2)), guard_en=1)},
+                   "swap to shifted taps")
+    last_adc = env.first_adc_cycle + THROUGHPUT_CYCLES
+    while env.cycle < last_adc + 80:
+        await env.cycles(10)
+    env.valid = 0
+    await env.cycles(4)
+    counters = {name: await env.read(address) for name, address in
+                (("LOST_VALID_COUNT", LOST_VALID_COUNT), ("DROP_COUNT", DROP_COUNT),
+                 ("SLIP_COUNT", SLIP_COUNT), ("MODE_CHANGE_COUNT", MODE_CHANGE_COUNT))}
+    seconds = env.finish()
+
+    # THROUGHPUT
+    window = [(cycle, beat) for cycle, beat in env.tvalid
+              if env.first_adc_cycle <= cycle < last_adc]
+    first_beat = next(cycle for cycle, beat in window if beat)
+    bubbles = [cycle for cycle, beat in window if cycle > first_beat and not beat]
+    beats = sum(beat for _, beat in window)
+    fill = first_beat - env.first_adc_cycle
+    env.log(f"{beats} beats in {THROUGHPUT_CYCLES} cycles, first beat {fill} cycles "
+            f"after the first ADC block, {len(bubbles)} bubbles after it"
+            + (f" (first at cycles {bubbles[:8]})" if bubbles else ""))
+
+    # LATENCY
+    disc_beats = sorted(cycle for cycle, user in env.tuser.items() if user & TUSER_DISC)
+    latencies = []
+    for label, tag in swaps:
+        after = [cycle for cycle in disc_beats if cycle >= tag]
+        latencies.append(after[0] - tag if after else None)
+        env.log(f"{label}: tag at ADC cycle {tag}, latency "
+                f"{latencies[-1] if after else 'no discontinuity beat'}")
+    extra_disc = [cycle for cycle in disc_beats
+                  if cycle != first_beat and not any(cycle - tag == latency
+                                                     for (_, tag), latency in zip(swaps, latencies))]
+    slip_beats = sorted(cycle for cycle, user in env.tuser.items() if user & TUSER_SLIP)
+    ffe_swaps = env.flags["ffe_swap"][1]
+    front = [next((cycle - tag for cycle in ffe_swaps if cycle >= tag), None) for _, tag in swaps]
+    ffe_slips = env.flags["ffe_slip"][1]
+    back = [next((beat - cycle for beat in slip_beats if beat >= cycle), None) for cycle in ffe_slips]
+    env.log(f"ADC to FFE output (o_swap): {sorted(set(front))} cycles; FFE output to beat "
+            f"(o_slip to tuser slip): {sorted(set(back))} cycles")
+    env.log(f"mode changes at cycles {env.flags['mode_change'][1]}, guard slips at "
+            f"{env.flags['lms_slip'][1]}")
+    env.log(f"mode changes {len(env.flags['mode_change'][1])}, guard slips "
+            f"{len(env.flags['lms_slip'][1])}, slip beats {len(slip_beats)}, "
+            f"discontinuity beats {len(disc_beats)}; counters {counters}")
+    env.log("events: " + "; ".join(f"{tag} {label}" for tag, label in sorted(events)))
+    env.log(f"{seconds:.1f} s wall")
+
+    measured = sorted(set(latency for latency in latencies if latency is not None))
+    latency_ok = (len(measured) == 1 and None not in latencies and measured[0] <= LATENCY_LIMIT)
+    throughput_ok = not bubbles and beats == last_adc - first_beat
+    record_result("throughput_latency", "bubbles after fill", len(bubbles), 0, "cycles",
+                  throughput_ok)
+    record_result("throughput_latency", "beats per cycle after fill",
+                  f"{beats}/{last_adc - first_beat}", "1", "beats", throughput_ok)
+    record_result("throughput_latency", "ADC-to-LLR latency", ",".join(map(str, measured)) or "none",
+                  f"fixed, <= {LATENCY_LIMIT}", "cycles", latency_ok)
+    record_result("throughput_latency", "wall time", f"{seconds:.1f}", "-", "s", True)
+
+    assert len(env.flags["mode_change"][1]) >= 3, "fewer than three LMS mode changes"
+    assert env.flags["lms_slip"][1], "the guard made no slip"
+    assert throughput_ok, f"{len(bubbles)} bubbles, {beats} beats"
+    assert latency_ok, f"latencies {latencies}"
+    assert not extra_disc, f"discontinuity beats without a swap at {extra_disc[:8]}"
+    assert counters["LOST_VALID_COUNT"] == 1 and counters["DROP_COUNT"] == 0, counters
+
+
+@cocotb.test()
+async def test_accuracy(dut):
+    """16-QAM, CSPR 10 dB, 20 dB SNR: output SNR within 0.5 dB of the float
+    receiver with a 63-tap Hilbert FIR and a 25-tap T/2 FFE."""
+    rng = np.random.default_rng(SEED + 1)
+    env = TopEnv(dut, "accuracy")
+    link, codes = make_codes(rng, 260_000, cspr_db=10.0, snr_db=20.0)
+    word = stimulus.offset_word(link.offset_hz)
+    firs = dict(targets.hilbert_firs())
+    firs["scipy.signal.hilbert"] = None
+    await env.start(targets.pack_blocks(codes, LANES))
+    await env.apply(base_settings(word, codes))
+    await env.cycles(120)
+    _, offset, gain, field_error = await measure_alignment(env, codes, word,
+                                                           firs["least-squares 63"])
+
+    # float receivers on the same codes
+    intensity = targets.float_intensity(codes)
+    basebands = {name: float_rx.receive(intensity, word, fir=fir)["baseband"]
+                 for name, fir in firs.items()}
+    trained = {name: targets.best_float_ffe(baseband, link.symbols, 100, 60_000)
+               for name, baseband in basebands.items()}
+    _, delay, taps = trained["least-squares 63"]
+    dut_taps, p = float_taps_for_dut(taps, delay, gain, offset)
+    await env.load_bank(1, dut_taps, p)
+
+    async def measure(cycles):
+        env.probe("z_i", dut.u_cpr.o_z_i, dut.u_cpr.o_valid)
+        env.probe("z_q", dut.u_cpr.o_z_q, dut.u_cpr.o_valid)
+        await env.cycles(cycles)
+        block_cycles, z = cpr_symbols(env.stop_probe("z_i"), env.stop_probe("z_q"))
+        assert np.all(np.diff(block_cycles) == 1), "phase tracker output not continuous"
+        soft = z.ravel()
+        lag, _ = targets.find_lag(soft[:4000], link.symbols)
+        reference = link.symbols[lag:lag + soft.size]
+        floats = {}
+        for name, baseband in basebands.items():
+            _, float_delay, float_taps = trained[name]
+            z_float = targets.window_matrix(baseband, lag, soft.size, float_delay) @ float_taps
+            floats[name] = targets.gain_snr_db(z_float, reference)
+        registers = (await env.read(MSE), await env.read(SNR_DB), await env.read(STATUS))
+        return targets.gain_snr_db(soft, reference), floats, soft.size, registers
+
+    await env.apply({FFE_CTRL: 1, CARRIER_CTRL: 0x60, LMS_CTRL: lms_ctrl(freeze=1)})
+    await env.cycles(500)
+    frozen = await measure(600)
+    await env.apply({LMS_CTRL: lms_ctrl()})
+    await env.cycles(700)
+    adapting = await measure(1000)
+    seconds = env.finish()
+
+    passed = True
+    for label, (fixed_snr, floats, count, registers) in (("LMS frozen at float taps", frozen),
+                                                         ("LMS adapting", adapting)):
+        mse_register, snr_register, status = registers
+        reference_snr = max(floats["least-squares 63"], floats["truncated ideal 63"])
+        difference = reference_snr - fixed_snr
+        env.log(f"{label}: fixed-point SNR {fixed_snr:.2f} dB over {count} symbols; float "
+                + ", ".join(f"{name} {value:.2f} dB" for name, value in floats.items())
+                + f"; MSE register 0x{mse_register:04x}, SNR_DB {snr_register / 256:.2f} dB, "
+                f"DD mode {bool(status & STATUS_DD_MODE)}")
+        record_result("accuracy", f"fixed-point output SNR, {label}", f"{fixed_snr:.2f}", "-",
+                      "dB", True)
+        for name, value in floats.items():
+            record_result("accuracy", f"float SNR, {name}, {label}", f"{value:.2f}", "-", "dB",
+                          True)
+        ok = difference <= ACCURACY_BOUND_DB
+        record_result("accuracy", f"float (63 taps) minus fixed, {label}", f"{difference:.2f}",
+                      f"<= {ACCURACY_BOUND_DB}", "dB", ok)
+        if label == "LMS adapting":
+            passed = ok
+    record_result("accuracy", "field error against float, same FIR", f"{field_error:.1f}", "-",
+                  "dB", True)
+    record_result("accuracy", "wall time", f"{seconds:.1f}", "-", "s", True)
+    env.log(f"{seconds:.1f} s wall")
+    assert passed, f"fixed point {adapting[0]:.2f} dB against float {adapting[1]}"
+
+
+@cocotb.test()
+async def test_convergence(dut):
+    """40 km at a random sampling phase, firmware taps from the inverse
+    dispersion, step 2^-10: MSE within 1 dB of steady state in 30,000 symbols."""
+    rng = np.random.default_rng(SEED + 2)
+    env = TopEnv(dut, "convergence")
+    sampling_phase = float(rng.uniform(0.0, 2.0))
+    link, codes = make_codes(rng, 460_000, delay=sampling_phase, length_km=40.0)
+    word = stimulus.offset_word(link.offset_hz)
+    await env.start(targets.pack_blocks(codes, LANES))
+    env.flag("ffe_swap", dut.u_cpr.o_swap)
+    await env.apply({**base_settings(word, codes), LMS_CTRL: lms_ctrl(freeze=1), MSE_CTRL: 4})
+    await env.cycles(150)
+
+    # firmware search over the sampling phase, LMS frozen
+    bank = 0
+    candidates = []
+    for p in (0, 1):
+        for quarter in range(4):
+            taps = targets.dispersion_taps(40.0, delay=quarter / 4)
+            bank ^= 1
+            await env.load_bank(bank, taps, p)
+            await env.apply({FFE_CTRL: bank, CARRIER_CTRL: 0x60})
+            await env.cycles(160)
+            readings = []
+            for _ in range(4):
+                readings.append(await env.read(MSE))
+                await env.cycles(10)
+            candidates.append((np.mean(readings), p, quarter, taps))
+            env.log(f"preload p {p}, delay {quarter}/4 sample: MSE register "
+                    f"{targets.db(np.mean(readings) / 65536):.1f} dB")
+    start_mse, p, quarter, taps = min(candidates, key=lambda item: item[0])
+    bank ^= 1
+    await env.load_bank(bank, taps, p)
+    env.probe("z_i", dut.u_cpr.o_z_i, dut.u_cpr.o_valid)
+    env.probe("z_q", dut.u_cpr.o_z_q, dut.u_cpr.o_valid)
+    start = await env.apply({FFE_CTRL: bank, LMS_CTRL: lms_ctrl(step_k=10), MSE_CTRL: 6})
+    run_blocks = 3000
+    await env.cycles(run_blocks + 60)
+    records_i, records_q = env.stop_probe("z_i"), env.stop_probe("z_q")
+    status = await env.read(STATUS)
+    mse_register = await env.read(MSE)
+    seconds = env.finish()
+
+    # output MSE per block from the tagged block on
+    cycles, z = cpr_symbols(records_i, records_q)
+    swap_cycles = [cycle for cycle in env.flags["ffe_swap"][1] if cycle >= start]
+    assert swap_cycles, "no phase tracker block flagged with the swap"
+    keep = cycles >= swap_cycles[0]
+    cycles, z = cycles[keep], z[keep]
+    assert np.all(np.diff(cycles) == 1), "phase tracker output not continuous"
+    soft = z.ravel()
+    tail = soft[-1000 * SYMBOLS:]
+    lag, fit = targets.find_lag(tail[:6000], link.symbols)
+    lag -= soft.size - tail.size
+    reference = np.sqrt(10.0) * link.symbols[lag:lag + soft.size].reshape(z.shape)
+    mse = targets.data_mse(z, reference)
+    steady = np.mean(mse[-1000:])
+    window = 10
+    smooth = np.convolve(mse, np.ones(window) / window, mode="valid")  # entry i ends at block i+window-1
+    limit = steady * 10 ** (CONVERGENCE_BOUND_DB / 10)
+    target_block = CONVERGENCE_SYMBOLS // SYMBOLS  # last block inside 30,000 symbols
+    at_target = smooth[target_block - window + 1]
+    reached = np.nonzero(smooth <= limit)[0]
+    first_symbols = (int(reached[0]) + window) * SYMBOLS if reached.size else None
+    dd = targets.dd_mse(z)
+    np.savez("convergence.npz", cycles=cycles, z=z, lag=lag, symbols=link.symbols[:lag + soft.size])
+    env.log(f"symbol lag {lag}, gain on the last blocks {abs(fit):.3f} at "
+            f"{np.degrees(np.angle(fit)):.0f} deg, SNR there "
+            f"{targets.gain_snr_db(tail, link.symbols[lag + soft.size - tail.size:lag + soft.size]):.2f} dB")
+    passed = at_target <= limit
+    env.log(f"sampling phase {sampling_phase:.3f} samples; preload p {p}, delay {quarter}/4; "
+            f"MSE at start {targets.db(np.mean(mse[:window])):.2f} dB, at "
+            f"{CONVERGENCE_SYMBOLS} symbols {targets.db(at_target):.2f} dB, steady state "
+            f"{targets.db(steady):.2f} dB (blocks {run_blocks - 1000} to {run_blocks}); "
+            f"within 1 dB after {first_symbols} symbols; decision-directed MSE steady "
+            f"{targets.db(np.mean(dd[-1000:])):.2f} dB; MSE register "
+            f"{targets.db(max(mse_register, 1) / 65536):.2f} dB, DD mode "
+            f"{bool(status & STATUS_DD_MODE)}; {seconds:.1f} s wall")
+    record_result("convergence", "output MSE at start", f"{targets.db(np.mean(mse[:window])):.2f}",
+                  "-", "dB", True)
+    record_result("convergence", "steady-state output MSE", f"{targets.db(steady):.2f}", "-", "dB",
+                  True)
+    record_result("convergence", f"MSE above steady state at {CONVERGENCE_SYMBOLS} symbols",
+                  f"{targets.db(at_target / steady):.2f}", f"<= {CONVERGENCE_BOUND_DB}", "dB", passed)
+    record_result("convergence", "symbols to within 1 dB", first_symbols, f"<= {CONVERGENCE_SYMBOLS}",
+                  "symbols", passed)
+    record_result("convergence", "wall time", f"{seconds:.1f}", "-", "s", True)
+    assert passed, (f"MSE {targets.db(at_target / steady):.2f} dB above steady state at "
+                    f"{CONVERGENCE_SYMBOLS} symbols")
