@@ -5,9 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. A second reading of the
 plan against the requirements added DR-13 to DR-17. Each row gives the
 failing case, its severity, the fix or the reason for none, and the test or
-run that covers it. "Not built yet" means the unit that carries the fix is
-not part of this release, so the rule stands in the specification and the
-case stands in the test plan.
+run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -26,8 +24,9 @@ case stands in the test plan.
      - high
      - The phase tracker runs in both LMS modes, and its angle and
        integrator carry through every mode switch.
-     - Not built yet. Planned: start-up tests from carrier and NCO phases
-       of 0°, 20°, 45° and random, each reaching decision-directed mode.
+     - ``review_14``, start-up from 0°, 20°, 45° and a random phase, each
+       reaching decision-directed mode within 1,000 blocks on a 14 dB CSPR
+       link.
    * - DR-2
      - The FFE window phase was held apart from the taps it was trained
        with, so a guard shift followed by a soft reset, a bank swap or a
@@ -36,8 +35,9 @@ case stands in the test plan.
      - ``p`` is a field of each tap bank. It is written with a preload,
        moves only with its own bank, swaps with it, survives a soft reset
        and is part of the snapshot.
-     - Not built yet. Planned: guard shift then soft reset, guard shift then
-       swap, and snapshot readback against the model.
+     - ``equalizer_14`` tap bank access and snapshot readback, ``ffe_lms``
+       swap with gradients in flight and soft reset in the loop, bit for bit
+       against the model.
    * - DR-3
      - The guard moved ``p`` the wrong way, so every one of the four
        (direction, ``p``) cases flagged a slip wrongly or missed one.
@@ -45,8 +45,8 @@ case stands in the test plan.
      - With ``w'_t = w_{t+s}`` the window phase becomes ``p - s``. A shift
        with ``s = +1`` at ``p = 0`` skips one symbol, and ``s = -1`` at
        ``p = 1`` repeats one.
-     - Not built yet. Planned: spike taps in all four cases, LLR stream and
-       slip flag against the model.
+     - ``ffe_lms`` guard cases against the model, and ``review_14`` guard
+       cases on SLIP_COUNT and the TUSER slip bit.
    * - DR-4
      - With the output buffer full, a slip on a dropped block was reported
        on the next block emitted, which is eight blocks older than the slip.
@@ -54,14 +54,16 @@ case stands in the test plan.
      - The discontinuity and slip flags are attached when a block is
        written into the buffer, so a slip from a dropped block travels on
        the next block written.
-     - Output buffer testbench, slip during a stall past the buffer depth.
+     - ``out`` testbench with stalls past the buffer depth, and the formal
+       property that a slip never appears on an older block.
    * - DR-5
      - A soft reset cleared an apply tag in flight, so some units took the
        new settings, others did not, and ``APPLY_BUSY`` never cleared.
      - high
      - The apply tag and the pending set are reset only by ``i_rst_n``, and
        the tag keeps moving through a soft reset.
-     - Register tests, soft reset at several points during an apply.
+     - ``regs`` apply tests with soft resets during an apply, and the formal
+       apply proof with a soft reset free in every cycle.
    * - DR-6
      - A soft reset dropped ``TVALID`` in the middle of a handshake, which
        AXI4-Stream does not allow.
@@ -69,16 +71,17 @@ case stands in the test plan.
      - A presented beat is held until it is accepted and the rest of the
        buffer is flushed. The next block written carries the discontinuity
        flag.
-     - Output buffer testbench, soft reset with ``TVALID`` high and
-       ``TREADY`` low, under the handshake assertions.
+     - ``out`` testbench, soft reset with ``TVALID`` high and ``TREADY``
+       low, under the handshake assertions, and the formal hold property.
    * - DR-7
      - In the low-CSPR build the carrier tracker compared a 280-lane sum
        with 140 times its estimate and settled at twice the carrier.
      - high
      - Every per-block sum in units 2 to 5 is compared with ``RLANES``
        times its estimate. The RTL takes the lane count of its own input.
-     - Carrier estimate against the model. The low-CSPR accuracy run is not
-       built yet.
+     - ``recon`` carrier estimate against the model at ``RLANES = LANES``.
+       The low-CSPR build is not built yet, so the 280-lane case is
+       planned only.
    * - DR-8
      - At a step of 2^-10 the LMS missed the 30,000-symbol target, k = 6
        was unstable, and the radius-directed error had about 20 times the
@@ -87,43 +90,46 @@ case stands in the test plan.
      - Normalized gradient, per-format radius-directed constant,
        ``D_LMS`` of at most 20 blocks, shift-and-add rotation of the
        decision, and a stability analysis for every k from 6 to 16.
-     - Not built yet. Planned: convergence run from 40 km taps, stability
-       runs at k = 6 and k = 16.
+     - ``make targets`` convergence run from 40 km taps, ``review_140``
+       stability at k = 6 and k = 16 at 10 dB CSPR. Not run at 6 dB CSPR.
    * - DR-9
      - A guard threshold below half a sample shifts back and forth, slipping
        and discarding gradients at every hold-off.
      - medium
      - The threshold is at least 0.75 sample, and a smaller write is stored
        as 0.75.
-     - Register test of the write clamp. The guard test is not built yet.
+     - ``regs`` clamp test, and the ``review_14`` guard cases at the
+       smallest threshold.
    * - DR-10
      - The layout exceeds 40,000 cells even at 14 lanes.
      - medium
      - The 40,000-cell figure is where reduced sizes or unit-by-unit layout
        become allowed, not a ceiling. Whole-build layout at 14 lanes, unit
        by unit from the same configuration as the fallback.
-     - Not run yet (layout).
+     - ``make pnr``, see the README for how far it was run.
    * - DR-11
      - Simulating the 140-lane top would exceed the CI time aim.
      - medium
      - Every event sequence also runs at 14 lanes, the 140-lane runs are
        shorter, and every suite records its wall time.
-     - Wall times of the test target.
+     - Wall times recorded by ``make test``.
    * - DR-12
      - The output buffer takes 2 to 3 cycles through a synchronous RAM, not
        the 1 cycle budgeted.
      - low
      - The budget allows 2 cycles.
-     - Output buffer latency in its own testbench. End-to-end latency not
-       built yet.
+     - ``out`` latency of 2 cycles, and the ADC-to-LLR latency of 45 cycles
+       at 140 lanes (``make targets``) and 47 at 14 lanes (``equalizer``).
    * - DR-13
      - At 140 lanes the gradient sums 10 errors, so at k = 6 the delayed
        loop gain is past the delayed-LMS limit for ``D_LMS`` near 20, while
        14-lane tests with one error a block pass.
      - high
-     - See the LMS notes. The gradient gain does not depend on the lane
-       count and the stability analysis covers k = 6 to 16.
-     - Not built yet. Planned: k = 6 and k = 16 stability runs at 140 lanes.
+     - The gradient is divided by ``ERR_SYMBOLS`` and by the measured
+       power, so the in-band gain at k = 6 is 0.047 against the limit of
+       0.095 for ``D_LMS`` = 17 at every lane count.
+     - ``review_140`` stability at k = 6 and k = 16 with ten error symbols a
+       block.
    * - DR-14
      - The decision-directed phase detector has a false lock near 28° for
        well-equalized 16-QAM, where the MSE stays near -11 dB, so the switch
@@ -131,8 +137,8 @@ case stands in the test plan.
      - high
      - In radius-directed mode the phase loop is driven only by corner
        points, measured against their quadrant's diagonal.
-     - Not built yet. Planned: start-up from a 30° rotation with converged
-       taps.
+     - ``review_14`` start from a 30° rotation with converged taps, reaching
+       decision-directed mode below -16 dB.
    * - DR-15
      - Normalizing by ``1 - Â²`` reaches zero or goes negative after a
        0.4 dB power rise with the AGC frozen, and the LMS then destroys good
@@ -140,7 +146,8 @@ case stands in the test plan.
      - high
      - The gradient is normalized by a running average of the measured
        power of the carrier-free FFE input, clamped to a positive minimum.
-     - Not built yet. Planned: power step with the AGC frozen.
+     - ``review_14`` power steps of 0.4 dB and 2 dB with the AGC frozen.
+       The 2 dB step fails its check and is in the known-issues list.
    * - DR-16
      - The constellation can lock at any multiple of 90°, which no
        detector can see, so every Gray label can be wrong with perfect MSE.
@@ -148,11 +155,13 @@ case stands in the test plan.
      - A shadowed rotation of 0°, 90°, 180° or 270° before the demapper
        (``DEMAP_CTRL.ROTATION``). Firmware steps it until the FEC frame
        locks.
-     - Not built yet. Planned: each rotation against the model.
+     - ``equalizer`` rotations against the model, and ``review_14``, where
+       exactly one rotation matches the transmitted labels.
    * - DR-17
      - A bank swap back to taps saved before a guard slip repeats or skips a
        symbol, and neither TUSER flag marks it.
      - medium
      - The first block equalized after every bank swap carries the
        discontinuity flag, and a drop carries it to the next block written.
-     - Not built yet. Planned: swap after a guard slip, checked on TUSER.
+     - ``review_14`` discontinuity after swaps and across a stall with
+       drops, and ``equalizer`` swaps against the model.
