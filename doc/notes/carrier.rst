@@ -92,7 +92,7 @@ Settings
      - First use
    * - ``loop_shift``
      - 6
-     - ``U(m)`` of the tagged slot
+     - ``step`` of the tagged slot
    * - ``freeze``, ``override``
      - 0
      - ``U(m)`` of the tagged slot
@@ -100,6 +100,7 @@ Settings
      - 0
      - ``U(m)`` of the tagged slot
 
+The new ``loop_shift`` is already used for the tagged slot's own ``step``.
 The active copies are reset by ``i_rst_n`` only and are kept through a soft
-reset. Note that an override reaches the subtraction 4 slots after the tagged
-slot, like every other update.
+reset. Note that an override reaches the subtraction 4 slots after the
+tagged slot, like every other update.

@@ -155,7 +155,7 @@ Settings
      - the tagged slot's own samples (S1 to S2)
    * - ``loop_shift``
      - 8
-     - ``U(m)`` of the tagged slot
+     - ``step`` of the tagged slot
    * - ``freeze``, ``override``
      - 0
      - ``U(m)`` of the tagged slot
@@ -163,5 +163,6 @@ Settings
      - ``0x100``
      - ``U(m)`` of the tagged slot
 
+The new ``loop_shift`` is already used for the tagged slot's own ``step``.
 The active copies are reset by ``i_rst_n`` only and are kept through a soft
 reset. The tag moves through S1 to S4 and the loop stages every cycle.

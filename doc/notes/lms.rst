@@ -94,7 +94,7 @@ output except ``o_shift_valid`` is a register.
    * - ``i_qam64``
      - in
      - 1
-     - pending ``DEMAP_CTRL.QAM64``
+     - pending ``DEMAP_CTRL.QAM64``, taken with the apply tag
    * - ``i_mse``
      - in
      - 16
@@ -149,8 +149,10 @@ Error symbols
 -------------
 
 A counter ``m`` (0 to 6) steps once per valid block at the FFE output
-(``i_z_valid``), from 6 back to 0, and both resets set it to 0. A valid
-block takes the value of ``m`` before its own step. Its error symbols are
+(``i_z_valid``), from 6 back to 0, and both resets set it to 0. A reset
+wins over the step of a valid block in the same cycle, so ``m`` is 0 in the
+cycle after every cycle with a reset asserted. A valid block takes the value
+of ``m`` before its own step. Its error symbols are
 ``j_i = 7i + m`` for ``i = 0..ERR_SYMBOLS-1``, so every symbol position is
 used once in seven valid blocks.
 
@@ -217,8 +219,11 @@ Mode of a block
 
 A block uses the mode ``o_dd_mode`` shows in the cycle it is on ``i_zc``
 (before the mode update made from that block). Its QAM order, for the
-slicer, the rings and ``M``, is ``i_qam64`` taken with the most recent apply
-tag (16-QAM after ``i_rst_n``), the same rule as in the phase tracker.
+slicer, the rings and ``M``, is the value of ``i_qam64`` in the last cycle
+with ``i_apply`` high, up to and including the cycle the block is on
+``i_zc``. A block that carries the tag therefore uses the new order. Before
+the first tag after ``i_rst_n`` the order is 16-QAM, and a soft reset keeps
+the order. The phase tracker uses the same rule at its input.
 
 Gradient
 --------
@@ -254,7 +259,8 @@ input that has ``i_x_valid`` high:
 
 * ``w = Σ (x_i² + x_q²)`` over the four lanes (LSB 2^-14, 22 bits)
 * only blocks in slots after the last cycle in which either reset was
-  asserted count
+  asserted count, so a block at the FFE input in a cycle with a reset
+  asserted does not count (the reset wins)
 * the first such block loads ``P = 32·w``
 * every later valid block gives ``P ← P - ((P + 16) >> 5) + w`` (27 bits
   unsigned)
@@ -325,14 +331,18 @@ The update of block ``u`` is on the port in cycle ``u + 17`` with
   dropped)
 * a guard shift was on ``o_shift_valid`` in any of the cycles ``u + 1`` to
   ``u + 16``
-* a guard shift decision is leaving in cycle ``u + 17`` (the shift is on
-  ``o_shift_valid`` in that cycle, or it was cancelled there by a swap)
+* a guard shift decision made in cycle ``u + 16`` leaves in cycle
+  ``u + 17``, whether the shift is on ``o_shift_valid`` in that cycle or is
+  cancelled there by a swap
 
-A swap in cycle ``u + 17`` discards the update inside the tap bank.
-``o_upd_bank`` is the active bank after the events of cycle ``u``, the bank
-that equalized block ``u``, so the tap bank drops every update computed
-before a swap. Together, an update is written
-only when no swap or shift happened in cycles ``u + 1`` to ``u + 17``.
+In the last case ``o_upd_valid`` is low in cycle ``u + 17``, the same cycle
+as the shift or the cancelled shift, so ``o_upd_valid`` and
+``o_shift_valid`` are never high together. A swap in cycle ``u + 17``
+discards the update inside the tap bank. ``o_upd_bank`` is the active bank
+after the events of cycle ``u``, the bank that equalized block ``u``, so the
+tap bank drops every update computed before a swap. Together, an update is
+written only when no swap or shift happened in cycles ``u + 1`` to
+``u + 17``.
 
 Settings
 --------
@@ -346,7 +356,9 @@ the tagged block and every later block:
 * ``STEP_K``, ``FREEZE`` and ``LEAK_SHIFT`` in the update computed from the
   tagged block
 * ``GUARD_EN``, ``THRESH`` and ``HOLDOFF`` from the cycle after the tag is
-  on ``i_apply``
+  on ``i_apply``, so a shift decision made in the cycle of the tag still
+  uses the old ``GUARD_EN``, and a hold-off loaded in that cycle takes the
+  old ``HOLDOFF``
 
 The unit keeps its own copy of the pending set taken with the tag, because
 the pending set may change before the tagged update reaches the port.
@@ -383,14 +395,16 @@ before.
 * ``s = +1`` when ``64·N > THRESH·W``, ``s = -1`` when ``64·N < -THRESH·W``,
   no shift otherwise
 
-The comparison made from the taps on the ports in cycle ``τ`` uses
-``THRESH`` as set in cycle ``τ + 3`` and is ready in cycle ``τ + 5``. It is
-ready only when neither reset was asserted in cycles ``τ`` to ``τ + 4``. A
-shift is decided in cycle ``τ + 5`` when the comparison gives a side,
-``GUARD_EN`` is set, the hold-off counter is zero, no swap is seen in that
-cycle and ``i_soft_rst`` is low. The shift is on ``o_shift_valid`` in the
-next cycle, so a shift on the port in cycle ``e`` was computed from the taps
-after the events of cycle ``e - 8``.
+The comparison made from the taps on the ports in cycle ``τ`` uses the
+``THRESH`` in effect in cycle ``τ + 3`` (the new value when the tag was on
+``i_apply`` in cycle ``τ + 2`` or earlier) and is ready in cycle ``τ + 5``.
+It is ready only when neither reset was asserted in cycles ``τ`` to
+``τ + 4``. A shift is decided in cycle ``τ + 5`` when the comparison gives a
+side, the ``GUARD_EN`` in effect in that cycle is set, the hold-off counter
+is zero, no swap is seen in that cycle and ``i_soft_rst`` is low. The shift
+is on ``o_shift_valid`` in cycle ``τ + 6``. A shift on the port in cycle
+``e`` was therefore computed from the taps on the ports in cycle ``e - 6``,
+which are the active bank after the events of cycle ``e - 8``.
 
 A swap is seen in the cycle after it happens, by a change of
 ``i_active_bank``. ``o_shift_valid`` is the registered decision gated with
@@ -438,7 +452,11 @@ Resets
      - cleared
      - kept moving
 
-While ``i_soft_rst`` is high no update and no shift is made. The first update
+``o_upd_valid`` and the shift decision are registers that a soft reset
+clears at the edge that ends each of its cycles. An update or a shift on the
+ports in the first cycle of a soft reset was made before the reset and is
+presented as usual. ``o_upd_valid`` and ``o_shift_valid`` are low from the
+second cycle of a soft reset to the first cycle after it. The first update
 after either reset comes from a block whose delay-line window holds only
 blocks written after the reset.
 
@@ -521,6 +539,8 @@ blocks (17,300, 26,500, 30,400 and 43,600 symbols). The 30,000-symbol target
 is therefore met from preloaded taps whose initial MSE is at most about 5.9
 dB above steady state. A preload at a random sampling phase can start up to
 about 13 dB above, so firmware must pick the preload closest in sampling
-phase (for example the best by MSE of four tap sets spaced T/8). A larger
+phase. The search must cover the window phase ``p`` (0 and 1) as well as
+four tap sets spaced T/8, which gives eight candidates, and can for example
+take the best of them by MSE. A larger
 ``B`` would trade the k = 6 margin for this, and we kept k = 6 at half the
 limit.

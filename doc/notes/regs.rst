@@ -228,11 +228,37 @@ Each SH register is a shadow that a write changes at once. On a write to
 
 ``APPLY_BUSY`` clears at the edge that ends the cycle with ``i_apply_done``
 high. Let ``T_TAG`` be the number of cycles from ``o_apply`` high to
-``i_apply_done`` high, which is the tag latency of the pipeline from the
-ingress input to the last unit that carries the tag. ``APPLY_BUSY`` is then
-high for ``T_TAG + 1`` cycles, from cycle ``A+1`` to cycle
-``A+1+T_TAG``, and a read in cycle ``A+T_TAG+2`` or later sees it clear.
-``T_TAG`` is given with the top-level latencies.
+``i_apply_done`` high. It is the sum of the unit latencies from the ingress
+input to the demapper output:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Latency (cycles)
+   * - ingress
+     - 4
+   * - log
+     - 5
+   * - Hilbert
+     - ``ceil(31/LANES) + 4``
+   * - field
+     - 5
+   * - carrier
+     - 1
+   * - NCO
+     - 8
+   * - FFE
+     - 7
+   * - phase tracker
+     - 4
+   * - demapper
+     - 4
+
+``T_TAG`` is therefore 43 cycles at 140 lanes and 45 at 14 lanes.
+``APPLY_BUSY`` is high for ``T_TAG + 1`` cycles, from cycle ``A+1`` to
+cycle ``A+1+T_TAG``, and a read in cycle ``A+T_TAG+2`` or later sees it
+clear.
 
 An APPLY in a cycle with ``APPLY_BUSY`` set is ignored. It changes neither
 the pending set nor the tag and sets ``IRQ_STATUS.APPLY_IGNORED``. This
