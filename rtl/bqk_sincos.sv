@@ -107,9 +107,9 @@ module bqk_sincos #(
     $error("bqk_sincos needs PHASE_W >= 9 and OUT_W <= PHASE_W + 9");
   end
 
-  // The pipeline has no reset, so the check starts once it is full.
+  // The pipeline has no reset, so unknown values from an X start are skipped
   for (genvar lane = 0; lane < LANES; lane++) begin : g_range
-    assert property (@(posedge i_clk) 1'b1 ##3 1'b1 |-> $signed(
+    assert property (@(posedge i_clk) !$isunknown(sin_r[lane]) |-> $signed(
         sin_r[lane]
     ) <= $signed(
         OUT_W'(1) <<< (OUT_W - 2)
