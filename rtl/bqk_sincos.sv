@@ -107,9 +107,10 @@ module bqk_sincos #(
     $error("bqk_sincos needs PHASE_W >= 9 and OUT_W <= PHASE_W + 9");
   end
 
-  // The pipeline has no reset, so unknown values from an X start are skipped
+  // The pipeline has no reset, so the check starts once it is full and skips
+  // the unknown values of a start from X
   for (genvar lane = 0; lane < LANES; lane++) begin : g_range
-    assert property (@(posedge i_clk) !$isunknown(sin_r[lane]) |-> $signed(
+    assert property (@(posedge i_clk) 1'b1 ##3 !$isunknown(sin_r[lane]) |-> $signed(
         sin_r[lane]
     ) <= $signed(
         OUT_W'(1) <<< (OUT_W - 2)
