@@ -87,14 +87,14 @@ module bqk_regs_counters
   default disable iff (!i_rst_n);
 
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_check
-    logic [COUNT_W-1:0] loaded;
-    assign loaded = COUNT_W'(increment[counter]);
-
     assert property (i_rst_n && !i_clear |=> count_r[counter] >= $past(count_r[counter]))
     else $error("bqk_regs_counters: counter %0d went down without a clear", counter);
 
-    assert property (i_rst_n && i_clear |=> count_r[counter] == $past(loaded))
+    assert property (i_rst_n && i_clear |=> count_r[counter] == $past(count_nxt[counter]))
     else $error("bqk_regs_counters: clear did not load the increment of counter %0d", counter);
+
+    assert property (i_clear |-> count_nxt[counter] == COUNT_W'(increment[counter]))
+    else $error("bqk_regs_counters: clear does not select the increment of counter %0d", counter);
   end
 `endif
 
