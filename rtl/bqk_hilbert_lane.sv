@@ -108,12 +108,17 @@ module bqk_hilbert_lane
   endfunction
 
   // Carry-ins of the inverted products and the rounding half LSB, summed into one vector.
+  // The loop walks the digits directly, so elaboration stays within the
+  // step budget that synthesis allows a constant function.
   function automatic logic [ACC_W-1:0] carry_constant();
     logic [ACC_W-1:0] total;
+    int digit;
     total = ACC_W'(1) << (ROUND_SHIFT - 1);
-    for (int unsigned index = 0; index < product_count(); index++) begin
-      if (product_field(index, FIELD_DIGIT) < 0)
-        total = total + (ACC_W'(1) << product_shift(index));
+    for (int unsigned tap = 0; tap < TAP_COUNT; tap++) begin
+      for (int unsigned k = 0; k < DIGIT_LIMIT; k++) begin
+        digit = digit_of(COEF[tap], k);
+        if (digit < 0) total = total + (ACC_W'(1) << (2 * k + ((digit == -2) ? 1 : 0)));
+      end
     end
     return total;
   endfunction
