@@ -15,8 +15,11 @@ SIM_ENV = SIM_COCOTB_CMD='$(SIM_COCOTB_CMD)' \
 
 # ELABORATION CHECK
 # $(call ELAB_RUN,top,NAME=VALUE ...,file list)
+# Macro port files (ELAB_MACRO_PORTS) are trusted and their modules stay boxes.
 ELAB_BLACKBOX ?=
+ELAB_MACRO_PORTS ?=
 ELAB_RUN = gatesyn lint --top $(1) --rules chip --no-latches \
+	$(addprefix --ours ,$(ELAB_MACRO_PORTS)) $(if $(ELAB_MACRO_PORTS),--empty-blackboxes) \
 	$(addprefix --blackbox ,$(ELAB_BLACKBOX)) $(addprefix -G,$(2)) -f $(3)
 
 # SYNTHESIS
