@@ -26,6 +26,46 @@ REQUIRED_ENV = [
 # building the design.
 COCOTB_STARTED = re.compile(r"Initialized cocotb")
 
+# VERILATOR FLOW
+# Line coverage also counts each if and else arm and each case item, which
+# verilator_coverage reports as branches.
+VERILATOR_OPTIONS = [
+    "--cc",
+    "--exe",
+    "--vpi",
+    "--public-flat-rw",
+    "--prefix",
+    "Vtop",
+    "-o",
+    "Vtop",
+    "--timescale",
+    "1ns/1ps",
+    "--assert",
+    "--coverage-line",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--output-split",
+    "5000",
+    "--output-split-cfuncs",
+    "5000",
+]
+# Small files and functions keep the C++ compile of the top in minutes.
+VERILATOR_MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
+VERILATOR_ERROR_REGEX = r"%(Error|Fatal)"
+VERILATOR_ERROR_TIME_REGEX = r"^\[([0-9]+)\]"
+VERILATOR_TIME_UNITS_PER_NS = 1000
+# Assertion messages are counted by the runner, so the model must not stop at
+# the first one.
+VERILATOR_ERROR_LIMIT = 100000
+# Assertion failures at time 0 are listed but do not fail a test. Verilator
+# checks the first clock edge against the random initial state, before a test
+# has driven i_rst_n low.
+
 print_lock = threading.Lock()
 
 
@@ -197,20 +237,8 @@ def parse_results(path, result, error_times, units_per_ns):
     return unplaced
 
 
-def run_suite(suite, options, base_env):
-    result = Result(suite.name)
-    work = options.build / suite.name
-    shutil.rmtree(work, ignore_errors=True)
-    work.mkdir(parents=True)
-    log_path = work / "sim.log"
-    results_path = work / "results.xml"
-
-    try:
-        words = expand_file_list(ROOT / suite.filelist, options.rtl_dir)
-    except (OSError, ValueError) as error:
-        result.status = "missing input"
-        result.notes.append(str(error))
-        return result
+def simulator_command(suite, options, base_env, work):
+    words = expand_file_list(ROOT / suite.filelist, options.rtl_dir)
     file_list = work / "files.f"
     file_list.write_text("\n".join(words) + "\n")
 
@@ -219,13 +247,49 @@ def run_suite(suite, options, base_env):
         parameter_words.append(
             base_env["SIM_PARAMETER"].replace("{name}", name).replace("{value}", value)
         )
-    command_text = (
+    return (
         base_env["SIM_COCOTB_CMD"]
         .replace("{file_list}", shlex.quote(str(file_list)))
         .replace("{toplevel}", suite.toplevel)
         .replace("{seed}", str(suite.seed))
         .replace("{parameters}", " ".join(shlex.quote(word) for word in parameter_words))
     )
+
+
+def verilator_command(suite, build, work):
+    if build.status != "built":
+        raise RuntimeError(f"model {build.name} was not built: {build.status}")
+    words = [
+        str(build.directory / "Vtop"),
+        "+verilator+rand+reset+2",
+        f"+verilator+seed+{suite.seed}",
+        f"+verilator+error+limit+{VERILATOR_ERROR_LIMIT}",
+        "+verilator+coverage+file+" + str(work / "coverage.dat"),
+    ]
+    return " ".join(shlex.quote(word) for word in words)
+
+
+def run_suite(suite, options, base_env, models=None):
+    result = Result(suite.name)
+    work = options.build / suite.name
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    log_path = work / "sim.log"
+    results_path = work / "results.xml"
+
+    try:
+        if options.coverage:
+            command_text = verilator_command(suite, models[build_key(suite)].result(), work)
+        else:
+            command_text = simulator_command(suite, options, base_env, work)
+    except (OSError, ValueError) as error:
+        result.status = "missing input"
+        result.notes.append(str(error))
+        return result
+    except RuntimeError as error:
+        result.status = "build error"
+        result.notes.append(str(error))
+        return result
     command = shlex.split(command_text)
     (work / "command.txt").write_text(command_text + "\n")
 
@@ -248,6 +312,9 @@ def run_suite(suite, options, base_env):
         env["COCOTB_TEST_FILTER"] = rf"(^|\.){re.escape(suite.test_filter)}$"
     for name, value in suite.parameters:
         env[f"BQK_{name.upper()}"] = value
+    if options.coverage:
+        env.setdefault("COCOTB_TRUST_INERTIAL_WRITES", "1")
+        env["TOPLEVEL_LANG"] = "verilog"
 
     start = time.monotonic()
     with open(log_path, "w") as log:
@@ -268,10 +335,17 @@ def run_suite(suite, options, base_env):
     result.seconds = time.monotonic() - start
 
     log_text = log_path.read_text(errors="replace")
-    error_regex = re.compile(base_env["SIM_ERROR_REGEX"], re.MULTILINE)
-    time_regex = re.compile(base_env["SIM_ERROR_TIME_REGEX"])
+    if options.coverage:
+        error_regex = re.compile(VERILATOR_ERROR_REGEX)
+        time_regex = re.compile(VERILATOR_ERROR_TIME_REGEX)
+        units_per_ns = VERILATOR_TIME_UNITS_PER_NS
+    else:
+        error_regex = re.compile(base_env["SIM_ERROR_REGEX"], re.MULTILINE)
+        time_regex = re.compile(base_env["SIM_ERROR_TIME_REGEX"])
+        units_per_ns = float(base_env["SIM_TIME_UNITS_PER_NS"])
     lines = log_text.splitlines()
     error_times = []
+    ignored = 0
     for number, line in enumerate(lines):
         if error_regex.search(line):
             when = None
@@ -280,6 +354,10 @@ def run_suite(suite, options, base_env):
                 if found:
                     when = float(found.group(1))
                     break
+            if options.coverage and when == 0:
+                result.notes.append("ignored before the first reset: " + line.strip())
+                ignored += 1
+                continue
             error_times.append(when)
             result.notes.append(line.strip())
 
@@ -293,9 +371,7 @@ def run_suite(suite, options, base_env):
         result.notes.append(f"no results file, simulator exit {exit_code}")
         return result
     try:
-        unplaced = parse_results(
-            results_path, result, error_times, float(base_env["SIM_TIME_UNITS_PER_NS"])
-        )
+        unplaced = parse_results(results_path, result, error_times, units_per_ns)
     except ElementTree.ParseError as error:
         result.status = "bad results"
         result.notes.append(str(error))
@@ -305,9 +381,12 @@ def run_suite(suite, options, base_env):
     if unplaced:
         result.failures += 1
         result.failed_tests.append(f"({unplaced} simulator errors outside any test)")
-    if exit_code != 0 and not error_times and not result.failed_tests:
+    if exit_code != 0 and not error_times and not ignored and not result.failed_tests:
         result.failures += 1
         result.failed_tests.append(f"(simulator exit {exit_code})")
+    if options.coverage and not (work / "coverage.dat").is_file():
+        result.failures += 1
+        result.failed_tests.append("(no coverage data written)")
     if result.tests == 0:
         result.status = "no tests"
     elif result.failures:
@@ -315,6 +394,131 @@ def run_suite(suite, options, base_env):
     else:
         result.status = "pass"
     return result
+
+
+# VERILATOR MODELS
+# Suites that share a top, a file list and parameters share one model, and
+# each run takes its own seed for the random initial state.
+class Build:
+    def __init__(self, name, directory):
+        self.name = name
+        self.directory = directory
+        self.status = "not built"
+        self.seconds = 0.0
+        self.notes = []
+
+
+def build_key(suite):
+    return (suite.toplevel, suite.filelist, tuple(suite.parameters))
+
+
+def build_name(suite):
+    parts = [suite.toplevel, Path(suite.filelist).stem]
+    parts += [f"{name}-{value}" for name, value in suite.parameters]
+    return "_".join(parts)
+
+
+def run_logged(command, cwd, env, log, timeout):
+    log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
+    log.flush()
+    process = subprocess.Popen(
+        command,
+        cwd=cwd,
+        env=env,
+        stdout=log,
+        stderr=subprocess.STDOUT,
+        start_new_session=True,
+    )
+    try:
+        return process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return None
+
+
+def build_model(build, suite, options, env, make_jobs):
+    shutil.rmtree(build.directory, ignore_errors=True)
+    build.directory.mkdir(parents=True)
+    log_path = build.directory / "build.log"
+    try:
+        words = expand_file_list(ROOT / suite.filelist, options.rtl_dir)
+        cocotb_lib = subprocess.run(
+            [sys.executable, "-m", "cocotb_tools.config", "--lib-dir"],
+            check=True,
+            capture_output=True,
+            text=True,
+        ).stdout.strip()
+        cocotb_share = subprocess.run(
+            [sys.executable, "-m", "cocotb_tools.config", "--share"],
+            check=True,
+            capture_output=True,
+            text=True,
+        ).stdout.strip()
+    except (OSError, ValueError, subprocess.CalledProcessError) as error:
+        build.status = "missing input"
+        build.notes.append(str(error))
+        return build
+    file_list = build.directory / "files.f"
+    file_list.write_text("\n".join(words) + "\n")
+    main_file = Path(cocotb_share) / "lib" / "verilator" / "verilator.cpp"
+
+    command = (
+        [options.verilator, "--Mdir", str(build.directory), "--top-module", suite.toplevel]
+        + VERILATOR_OPTIONS
+        + [f"-G{name}={value}" for name, value in suite.parameters]
+        + ["-LDFLAGS", f"-Wl,-rpath,{cocotb_lib} -L{cocotb_lib} -lcocotbvpi_verilator"]
+        + [str(ROOT / "dv" / "coverage.vlt"), str(main_file), "-f", str(file_list)]
+    )
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        status = run_logged(command, build.directory, env, log, options.build_timeout)
+        if status == 0:
+            status = run_logged(
+                ["make", "-j", str(make_jobs), "-f", "Vtop.mk"] + VERILATOR_MAKE_OPTIONS,
+                build.directory,
+                env,
+                log,
+                options.build_timeout - (time.monotonic() - start),
+            )
+    build.seconds = time.monotonic() - start
+    if status is None:
+        build.status = "build timeout"
+        build.notes.append(f"stopped after {options.build_timeout} s")
+    elif status != 0 or not (build.directory / "Vtop").is_file():
+        build.status = "build error"
+        lines = log_path.read_text(errors="replace").splitlines()
+        errors = [line for line in lines if re.search(VERILATOR_ERROR_REGEX, line)]
+        build.notes.extend((errors or lines[-5:])[:10])
+    else:
+        build.status = "built"
+    return build
+
+
+def start_models(suites, options, env, pool):
+    """Start each model build once and return its future by build key.
+
+    Every build may use all jobs, because the small models finish long
+    before the top.
+    """
+    futures = {}
+    for suite in suites:
+        key = build_key(suite)
+        if key in futures:
+            continue
+        build = Build(build_name(suite), options.build / "models" / build_name(suite))
+
+        def job(build=build, suite=suite):
+            build_model(build, suite, options, env, options.jobs)
+            with print_lock:
+                if not options.quiet:
+                    print(f"model {build.name}: {build.status} ({build.seconds:.1f} s)", flush=True)
+                for note in build.notes:
+                    print(f"model {build.name}: {note}", flush=True)
+            return build
+
+        futures[key] = pool.submit(job)
+    return futures
 
 
 # KNOWN FAILURES
@@ -345,6 +549,15 @@ def apply_known(result, known):
 # MAIN
 def main():
     parser = argparse.ArgumentParser(description="Run the cocotb suites on the simulator.")
+    parser.add_argument(
+        "--coverage",
+        action="store_true",
+        help="run on Verilator with line coverage instead of the simulator",
+    )
+    parser.add_argument("--verilator", default="verilator", help="Verilator command")
+    parser.add_argument(
+        "--build-timeout", type=float, default=1800.0, help="seconds a Verilator model"
+    )
     parser.add_argument("--suites-file", type=Path, default=ROOT / "dv/tests/suites.tsv")
     parser.add_argument(
         "--known-failing", type=Path, default=ROOT / "dv/tests/known_failing.tsv"
@@ -368,6 +581,11 @@ def main():
     summary_path = options.summary or options.build / "summary.tsv"
 
     missing = [name for name in REQUIRED_ENV if not os.environ.get(name)]
+    if options.coverage:
+        missing = []
+        if shutil.which(options.verilator) is None:
+            print(f"error: {options.verilator} is not installed")
+            return 2
     if missing:
         print("error: the simulator is not configured: " + ", ".join(missing) + " unset")
         return 2
@@ -406,9 +624,11 @@ def main():
 
     options.build.mkdir(parents=True, exist_ok=True)
     results = []
+    build_pool = ThreadPoolExecutor(max_workers=max(1, options.jobs))
+    models = start_models(suites, options, base_env, build_pool) if options.coverage else None
 
     def job(suite):
-        result = run_suite(suite, options, base_env)
+        result = run_suite(suite, options, base_env, models)
         if not options.quiet:
             with print_lock:
                 print(f"{suite.name}: {result.status} ({result.seconds:.1f} s)", flush=True)
@@ -416,6 +636,7 @@ def main():
 
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         results = list(pool.map(job, suites))
+    build_pool.shutdown()
 
     accepted = [apply_known(result, known) for result in results]
 
