@@ -27,3 +27,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
+# Hold is repaired to 20 ps, because at a margin of 0 the fast corner kept a
+# miss of 2.5 ps on a register-to-register delay line after routing.
+export HOLD_SLACK_MARGIN = 20
