@@ -38,9 +38,10 @@ module bqk_ram_1r1w #(
       end
     end
 
+    // An address past DEPTH reads zero, so the netlist agrees with simulation
     always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
-        rd_data_r <= mem[i_rd_addr];
+        rd_data_r <= (int'(i_rd_addr) < DEPTH) ? mem[i_rd_addr] : '0;
       end
     end
 
