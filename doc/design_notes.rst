@@ -156,8 +156,10 @@ at its output.
 
 The FFE window reaches into earlier blocks but not into later ones, so it
 adds no centring delay. The apply tag travels with its block from the
-ingress to the demapper output, which at 140 lanes is 43 cycles after the
-register unit issues it.
+ingress to the demapper output, which it leaves 43 cycles after the register
+unit issues it at 140 lanes and 45 cycles after at 14 lanes. ``APPLY_BUSY``
+is therefore high for 44 cycles at 140 lanes and 46 at 14 lanes, counted as
+in the register notes.
 
 Gray mapping
 ------------

@@ -573,6 +573,5 @@ stays until the next snapshot or ``i_rst_n``.
 Not yet built
 -------------
 
-The low-CSPR build (``LOW_CSPR = 1``) and the units behind the field
-synthesis are specified here but are not part of this release. See the
-README's known-issues list.
+The low-CSPR build (``LOW_CSPR = 1``) is specified here but is not part of
+this release. See the README's known-issues list.
