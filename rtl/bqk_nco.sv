@@ -204,7 +204,9 @@ module bqk_nco
   assert property (@(posedge i_clk) !i_rst_n |=> theta_r == '0 && !o_valid && !o_apply)
   else $error("NCO not reset");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_apply |=> freq_r == $past(freq_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_apply |=> freq_r == $past(
+      freq_r
+  ))
   else $error("frequency changed without the tag");
 `endif
 

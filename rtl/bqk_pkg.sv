@@ -94,9 +94,7 @@ package bqk_pkg;
     logic              freeze;
   } agc_cfg_t;
 
-  typedef struct packed {
-    logic [INT_W-1:0] floor_level;
-  } log_cfg_t;
+  typedef struct packed {logic [INT_W-1:0] floor_level;} log_cfg_t;
 
   typedef struct packed {
     logic signed [FIELD_W-1:0] level_set;
@@ -105,13 +103,9 @@ package bqk_pkg;
     logic                      freeze;
   } carrier_cfg_t;
 
-  typedef struct packed {
-    logic [NCO_W-1:0] freq;
-  } nco_cfg_t;
+  typedef struct packed {logic [NCO_W-1:0] freq;} nco_cfg_t;
 
-  typedef struct packed {
-    logic bank_sel;
-  } ffe_cfg_t;
+  typedef struct packed {logic bank_sel;} ffe_cfg_t;
 
   typedef struct packed {
     logic [4:0]           step_k;
@@ -135,9 +129,7 @@ package bqk_pkg;
     logic [1:0] rotation;
   } demap_cfg_t;
 
-  typedef struct packed {
-    logic [3:0] avg_shift;
-  } mse_cfg_t;
+  typedef struct packed {logic [3:0] avg_shift;} mse_cfg_t;
 
   typedef struct packed {
     agc_cfg_t     agc;

@@ -110,7 +110,9 @@ module bqk_sincos #(
   // The pipeline has no reset, so the check starts once it is full and skips
   // the unknown values of a start from X
   for (genvar lane = 0; lane < LANES; lane++) begin : g_range
-    assert property (@(posedge i_clk) 1'b1 ##3 !$isunknown(sin_r[lane]) |-> $signed(
+    assert property (@(posedge i_clk) 1'b1 ##3 !$isunknown(
+        sin_r[lane]
+    ) |-> $signed(
         sin_r[lane]
     ) <= $signed(
         OUT_W'(1) <<< (OUT_W - 2)

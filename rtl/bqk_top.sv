@@ -73,7 +73,7 @@ module bqk_top
   logic [     GAIN_W-1:0] agc_gain;
   logic [    FIELD_W-1:0] carrier_level;
   logic [      MSE_W-1:0] mse;
-  logic [             15:0] snr_db;
+  logic [           15:0] snr_db;
   logic [    PHASE_W-1:0] cpr_phase;
   logic                   dd_mode;
 
@@ -124,9 +124,9 @@ module bqk_top
   );
 
   // INGRESS AND AGC
-  logic                              ingress_valid;
-  logic                              ingress_apply;
-  logic [LANES-1:0][      INT_W-1:0] ingress_int;
+  logic                        ingress_valid;
+  logic                        ingress_apply;
+  logic [LANES-1:0][INT_W-1:0] ingress_int;
 
   bqk_ingress #(
       .LANES(LANES)
@@ -147,9 +147,9 @@ module bqk_top
   );
 
   // LOG
-  logic                              log_valid;
-  logic                              log_apply;
-  logic [RLANES-1:0][      LOG_W-1:0] log_amp;
+  logic                         log_valid;
+  logic                         log_apply;
+  logic [RLANES-1:0][LOG_W-1:0] log_amp;
 
   bqk_log #(
       .LANES(RLANES)
@@ -168,9 +168,9 @@ module bqk_top
   );
 
   // HILBERT FIR
-  logic                              hilbert_valid;
-  logic                              hilbert_apply;
-  logic [RLANES-1:0][    PHASE_W-1:0] hilbert_phase;
+  logic                           hilbert_valid;
+  logic                           hilbert_apply;
+  logic [RLANES-1:0][PHASE_W-1:0] hilbert_phase;
 
   bqk_hilbert #(
       .LANES(RLANES)
@@ -187,10 +187,10 @@ module bqk_top
   );
 
   // FIELD SYNTHESIS
-  logic                              field_valid;
-  logic                              field_apply;
-  logic [RLANES-1:0][    FIELD_W-1:0] field_i;
-  logic [RLANES-1:0][    FIELD_W-1:0] field_q;
+  logic                           field_valid;
+  logic                           field_apply;
+  logic [RLANES-1:0][FIELD_W-1:0] field_i;
+  logic [RLANES-1:0][FIELD_W-1:0] field_q;
 
   bqk_field #(
       .LANES(RLANES)
@@ -209,10 +209,10 @@ module bqk_top
   );
 
   // CARRIER REMOVAL
-  logic                              carrier_valid;
-  logic                              carrier_apply;
-  logic [RLANES-1:0][    FIELD_W-1:0] carrier_i;
-  logic [RLANES-1:0][    FIELD_W-1:0] carrier_q;
+  logic                           carrier_valid;
+  logic                           carrier_apply;
+  logic [RLANES-1:0][FIELD_W-1:0] carrier_i;
+  logic [RLANES-1:0][FIELD_W-1:0] carrier_q;
 
   bqk_carrier #(
       .LANES(RLANES)
@@ -233,10 +233,10 @@ module bqk_top
   );
 
   // FREQUENCY SHIFT
-  logic                              nco_valid;
-  logic                              nco_apply;
-  logic [RLANES-1:0][    FIELD_W-1:0] nco_i;
-  logic [RLANES-1:0][    FIELD_W-1:0] nco_q;
+  logic                           nco_valid;
+  logic                           nco_apply;
+  logic [RLANES-1:0][FIELD_W-1:0] nco_i;
+  logic [RLANES-1:0][FIELD_W-1:0] nco_q;
 
   bqk_nco #(
       .LANES(RLANES)
@@ -258,21 +258,21 @@ module bqk_top
   // TAP BANK
   localparam int unsigned SYMBOLS = symbols(LANES);
 
-  logic                                      upd_valid;
-  logic                                      upd_bank;
-  logic [FFE_TAPS-1:0][      TAP_ACC_W-1:0] upd_delta_i;
-  logic [FFE_TAPS-1:0][      TAP_ACC_W-1:0] upd_delta_q;
-  logic                                      shift_valid;
-  logic                                      shift_dir;
-  logic [FFE_TAPS-1:0][      TAP_ACC_W-1:0] acc_i;
-  logic [FFE_TAPS-1:0][      TAP_ACC_W-1:0] acc_q;
-  logic [FFE_TAPS-1:0][          TAP_W-1:0] tap_i;
-  logic [FFE_TAPS-1:0][          TAP_W-1:0] tap_q;
-  logic [FFE_TAPS-1:0][            TAP_W:0] tap_sum;
-  logic [FFE_TAPS-1:0][            TAP_W:0] tap_diff;
-  logic                                      tap_p;
-  logic                                      tap_swap;
-  logic                                      tap_slip;
+  logic                               upd_valid;
+  logic                               upd_bank;
+  logic [FFE_TAPS-1:0][TAP_ACC_W-1:0] upd_delta_i;
+  logic [FFE_TAPS-1:0][TAP_ACC_W-1:0] upd_delta_q;
+  logic                               shift_valid;
+  logic                               shift_dir;
+  logic [FFE_TAPS-1:0][TAP_ACC_W-1:0] acc_i;
+  logic [FFE_TAPS-1:0][TAP_ACC_W-1:0] acc_q;
+  logic [FFE_TAPS-1:0][    TAP_W-1:0] tap_i;
+  logic [FFE_TAPS-1:0][    TAP_W-1:0] tap_q;
+  logic [FFE_TAPS-1:0][      TAP_W:0] tap_sum;
+  logic [FFE_TAPS-1:0][      TAP_W:0] tap_diff;
+  logic                               tap_p;
+  logic                               tap_swap;
+  logic                               tap_slip;
 
   bqk_tap_bank u_tap_bank (
       .i_clk        (i_clk),
@@ -307,13 +307,13 @@ module bqk_top
   );
 
   // FFE
-  logic                                      ffe_valid;
-  logic                                      ffe_apply;
-  logic [ SYMBOLS-1:0][         SOFT_W-1:0] ffe_y_i;
-  logic [ SYMBOLS-1:0][         SOFT_W-1:0] ffe_y_q;
-  logic                                      ffe_swap;
-  logic                                      ffe_slip;
-  logic                                      ffe_p;
+  logic                           ffe_valid;
+  logic                           ffe_apply;
+  logic [SYMBOLS-1:0][SOFT_W-1:0] ffe_y_i;
+  logic [SYMBOLS-1:0][SOFT_W-1:0] ffe_y_q;
+  logic                           ffe_swap;
+  logic                           ffe_slip;
+  logic                           ffe_p;
 
   bqk_ffe #(
       .LANES(LANES)
@@ -341,17 +341,17 @@ module bqk_top
   );
 
   // PHASE TRACKER
-  logic                                      cpr_valid;
-  logic                                      cpr_apply;
-  logic [ SYMBOLS-1:0][         SOFT_W-1:0] cpr_z_i;
-  logic [ SYMBOLS-1:0][         SOFT_W-1:0] cpr_z_q;
+  logic                           cpr_valid;
+  logic                           cpr_apply;
+  logic [SYMBOLS-1:0][SOFT_W-1:0] cpr_z_i;
+  logic [SYMBOLS-1:0][SOFT_W-1:0] cpr_z_q;
   // verilator lint_off UNUSEDSIGNAL
   // The LMS engine takes the FFE output directly, so the aligned copy is spare
-  logic [ SYMBOLS-1:0][         SOFT_W-1:0] cpr_y_i;
-  logic [ SYMBOLS-1:0][         SOFT_W-1:0] cpr_y_q;
+  logic [SYMBOLS-1:0][SOFT_W-1:0] cpr_y_i;
+  logic [SYMBOLS-1:0][SOFT_W-1:0] cpr_y_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                      cpr_slip;
-  logic                                      cpr_swap;
+  logic                           cpr_slip;
+  logic                           cpr_swap;
 
   bqk_cpr #(
       .LANES(LANES)
@@ -451,12 +451,12 @@ module bqk_top
   );
 
   // DEMAPPER
-  logic                              demap_valid;
-  logic                              demap_apply;
-  logic [SYMBOLS*SYMBOL_BITS-1:0]    demap_llr;
-  logic                              demap_qam64;
-  logic                              demap_slip;
-  logic                              demap_swap;
+  logic                           demap_valid;
+  logic                           demap_apply;
+  logic [SYMBOLS*SYMBOL_BITS-1:0] demap_llr;
+  logic                           demap_qam64;
+  logic                           demap_slip;
+  logic                           demap_swap;
 
   bqk_demap #(
       .LANES(LANES)
