@@ -105,7 +105,7 @@ Loop delays
        that sees the new taps
 
 The LMS notes show that every step from 2^-6 to 2^-16 is stable at this
-delay. The normalized in-band loop gain at k = 6 is 0.047, about half of
+delay. The normalized in-band loop gain at k = 6 is 0.0625, two thirds of
 the delayed-LMS limit of 0.095 for 17 blocks, at every lane count and CSPR.
 
 Latency

@@ -126,7 +126,7 @@ run that covers it.
        14-lane tests with one error a block pass.
      - high
      - The gradient is divided by ``ERR_SYMBOLS`` and by the measured
-       power, so the in-band gain at k = 6 is 0.047 against the limit of
+       power, so the in-band gain at k = 6 is 0.0625 against the limit of
        0.095 for ``D_LMS`` = 17 at every lane count.
      - ``review_140`` stability at k = 6 and k = 16 with ten error symbols a
        block.

@@ -288,16 +288,16 @@ Reciprocal and gain
      - ``M``
      - Formula
    * - DD, either order
-     - 1536
+     - 2048
      - ``1024·B``
    * - RD, 16-QAM
-     - 931
+     - 1241
      - ``1024·B·2^Q·Es/(2·E|s|⁴)``, ``Es = 10``, ``E|s|⁴ = 132``
    * - RD, 64-QAM
-     - 847
+     - 1130
      - same with ``Es = 42``, ``E|s|⁴ = 2436``
 
-``B = 1.5`` is the loop gain constant (see Stability). ``M`` is rounded half
+``B = 2`` is the loop gain constant (see Stability). ``M`` is rounded half
 up.
 
 Update
@@ -494,53 +494,56 @@ found the same value from the roots of ``z^D - z^(D-1) + g``).
      - Fraction of the limit
      - Gain margin
    * - 6
-     - 0.0234
-     - 0.0469
-     - 0.49
-     - 2.0
+     - 0.0313
+     - 0.0625
+     - 0.66
+     - 1.5
    * - 7
-     - 0.0117
-     - 0.0234
-     - 0.25
-     - 4.1
+     - 0.0156
+     - 0.0313
+     - 0.33
+     - 3.0
    * - 8
-     - 0.00586
-     - 0.0117
-     - 0.12
-     - 8.1
+     - 0.00781
+     - 0.0156
+     - 0.16
+     - 6.1
    * - 9
-     - 0.00293
-     - 0.00586
-     - 0.062
-     - 16
+     - 0.00391
+     - 0.00781
+     - 0.082
+     - 12
    * - 10
-     - 0.00146
-     - 0.00293
-     - 0.031
-     - 32
+     - 0.00195
+     - 0.00391
+     - 0.041
+     - 24
    * - 11 to 16
-     - 7.3e-4 to 2.3e-5
-     - 1.5e-3 to 4.6e-5
-     - 0.015 to 0.0005
-     - 65 to 2080
+     - 9.8e-4 to 3.1e-5
+     - 2.0e-3 to 6.1e-5
+     - 0.021 to 0.00064
+     - 49 to 1560
 
 The table holds at 10 dB and at 6 dB CSPR, because ``P`` is measured. It is
 a computation on the mean loop and was not checked by simulation of the
 whole receiver.
 
 The excess MSE from gradient noise is about ``25·B·2^-k/(2·ERR_SYMBOLS)``:
-3 % at ``k = 6`` with 140 lanes and 29 % with 14 lanes, and below 2 % for
+4 % at ``k = 6`` with 140 lanes and 39 % with 14 lanes, and below 3 % for
 ``k >= 10`` at both.
 
-Convergence at ``k = 10``: an in-band excess of ``X`` times the steady-state
-MSE falls to the 1 dB target in ``ln(X/0.259)/(2·g_in) + D_LMS`` blocks.
-From 3, 5, 6 and 10 dB above steady state this is 247, 379, 434 and 623
-blocks (17,300, 26,500, 30,400 and 43,600 symbols). The 30,000-symbol target
-is therefore met from preloaded taps whose initial MSE is at most about 5.9
-dB above steady state. A preload at a random sampling phase can start up to
-about 13 dB above, so firmware must pick the preload closest in sampling
-phase. The search must cover the window phase ``p`` (0 and 1) as well as
-four tap sets spaced T/8, which gives eight candidates, and can for example
-take the best of them by MSE. A larger
-``B`` would trade the k = 6 margin for this, and we kept k = 6 at half the
-limit.
+Convergence at ``k = 10``: a single in-band mode with an excess of ``X``
+times the steady-state MSE would fall to the 1 dB target in
+``ln(X/0.259)/(2·g_in) + D_LMS`` blocks. A real preload error spreads over
+modes of smaller gain and falls more slowly. On a 40 km link whose preload
+was computed for a dispersion 15 % too high, at the worst sampling phase
+that the preload search can leave, the output MSE started 4.1 dB above
+steady state, came within 1 dB after 21,900 symbols and was 0.95 dB above
+steady state at 30,000 symbols (``make targets``). With ``B = 1.5`` the same
+run was still 1.3 dB above at 30,000 symbols, so we raised ``B`` to 2, which
+leaves k = 6 at two thirds of the stability limit. A start more than about
+4 dB above steady state misses the 30,000-symbol target. A preload at a
+random sampling phase can start up to about 13 dB above, so firmware must
+pick the preload closest in sampling phase. The search must cover the window
+phase ``p`` (0 and 1) as well as four tap sets spaced T/8, which gives eight
+candidates, and can for example take the best of them by MSE.

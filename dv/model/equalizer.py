@@ -127,8 +127,8 @@ def lms_recip_table():
 
 
 LMS_RECIP = lms_recip_table()
-LMS_GAIN_DD = 1536
-LMS_GAIN_RD = (931, 847)
+LMS_GAIN_DD = 2048
+LMS_GAIN_RD = (1241, 1130)
 
 
 def snr_table():

@@ -184,3 +184,45 @@ def shift_taps(taps, places):
     else:
         moved[:places] = taps[-places:]
     return moved
+
+
+# PRELOAD SAMPLING PHASE
+def firmware_gain(cspr_db):
+    """Tap gain that maps the signal of a link at ``cspr_db`` onto the 16-QAM grid.
+
+    The AGC holds the mean intensity at one, so the signal power is
+    1 / (1 + CSPR) and the grid RMS is sqrt(10).
+    """
+    return np.sqrt(10.0 * (1.0 + 10 ** (cspr_db / 10)))
+
+
+def preload_mse(x, reference, taps, first, count, delays=range(8, 24)):
+    """MSE of fixed taps on a float baseband against the reference, relative
+    to Es = 10, after the best common phase and at the best decision delay."""
+    target = reference[first:first + count]
+    best = None
+    for delay in delays:
+        z = window_matrix(x, first, count, delay) @ taps
+        gain = np.vdot(target, z)
+        error = np.mean(np.abs(z - gain / abs(gain) * target) ** 2) / 10.0
+        best = error if best is None else min(best, error)
+    return best
+
+
+def worst_grid_delay(x, reference, length_km, gain, first, count, steps=16):
+    """Link delay in samples that puts the best preload sampling phase half way
+    between two candidates of the T/8 grid.
+
+    The preload delay is scanned over one sample and the minimum is refined
+    with a parabola through its neighbours. Delaying the link by D moves the
+    best preload delay from b to b - D, so D = (b - 1/8) mod 1/4.
+    """
+    grid = np.arange(steps) / steps
+    mse = np.array([db(preload_mse(x, reference, dispersion_taps(length_km, delay=delay, gain=gain),
+                                   first, count)) for delay in grid])
+    low = int(np.argmin(mse))
+    before, at, after = mse[(low - 1) % steps], mse[low], mse[(low + 1) % steps]
+    curvature = before - 2 * at + after
+    shift = 0.5 * (before - after) / curvature if curvature > 0 else 0.0
+    best = (grid[low] + shift / steps) % 1.0
+    return (best - 0.125) % 0.25, best

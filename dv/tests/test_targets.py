@@ -571,3 +571,177 @@ async def test_convergence(dut):
     record_result("convergence", "wall time", f"{seconds:.1f}", "-", "s", True)
     assert passed, (f"MSE {targets.db(at_target / steady):.2f} dB above steady state at "
                     f"{CONVERGENCE_SYMBOLS} symbols")
+
+
+# The reference link stays in radius-directed mode at 40 km, so convergence
+# from above steady state is measured on the cleaner link that reaches
+# decision-directed mode.
+DD_LINK = {"order": 16, "cspr_db": 14.0, "rolloff": 0.01, "snr_db": 30.0, "length_km": 40.0}
+DISPERSION_ERROR = 0.15  # firmware dispersion estimate, relative error
+START_ABOVE_MIN_DB = 3.0
+DD_ENTER = 0x2000  # -9.0 dB
+DD_EXIT = 0x3000  # -7.3 dB
+
+
+@cocotb.test()
+async def test_convergence_from_above(dut):
+    """40 km, 16-QAM, CSPR 14 dB, roll-off 0.01, 30 dB SNR, decision-directed:
+    preload from a dispersion estimate 15 % high, searched over the eight
+    candidates, with the link sampled half way between two candidate phases.
+    From at least 3 dB above steady state, step 2^-10, the output MSE must come
+    within 1 dB of steady state in 30,000 symbols."""
+    rng = np.random.default_rng(SEED + 3)
+    env = TopEnv(dut, "convergence from above")
+    link = stimulus.make_link(rng, 520_000, stimulus.LinkConfig(**DD_LINK))
+    word = stimulus.offset_word(link.offset_hz)
+    fir = targets.hilbert_firs()["least-squares 63"]
+    gain = targets.firmware_gain(DD_LINK["cspr_db"])
+    reference = np.sqrt(10.0) * link.symbols
+    length_km = DD_LINK["length_km"]
+    estimate_km = length_km * (1.0 + DISPERSION_ERROR)
+
+    # Delay the link so that the best preload delay falls half way between
+    # two candidates, the worst case the search leaves.
+    head = float_rx.receive(targets.float_intensity(link.codes[:40_000]), word, fir=fir)["baseband"]
+    delay, best_delay = targets.worst_grid_delay(head, reference, length_km, gain, 200, 8000)
+    codes = stimulus.quantize(targets.fractional_delay(link.intensity, delay),
+                              link.config.adc_scale, link.config.dark_level)
+
+    # float figures on the delayed link
+    baseband = float_rx.receive(targets.float_intensity(codes[:60_000]), word, fir=fir)["baseband"]
+    _, _, float_taps = targets.best_float_ffe(baseband, reference, 100, 20_000, delays=range(8, 24))
+    float_best = targets.preload_mse(baseband, reference, float_taps, 200, 20_000)
+    float_preloads = [targets.preload_mse(baseband, reference,
+                                          targets.dispersion_taps(estimate_km, delay=quarter / 4,
+                                                                  gain=gain), 200, 8000)
+                      for quarter in range(4)]
+    env.log(f"link: 16-QAM, {length_km:.0f} km, CSPR {DD_LINK['cspr_db']} dB, roll-off "
+            f"{DD_LINK['rolloff']}, SNR {DD_LINK['snr_db']} dB, delayed {delay:.3f} samples "
+            f"(best preload delay {best_delay:.3f} before the delay); preload for {estimate_km:.0f} km "
+            f"at gain {gain:.2f}; float MSE with least-squares taps {targets.db(float_best):.2f} dB, "
+            f"with the preload at delay 0/4 to 3/4 "
+            + ", ".join(f"{targets.db(value):.2f}" for value in float_preloads) + " dB")
+
+    await env.start(targets.pack_blocks(codes, LANES))
+    env.flag("cpr_apply", dut.u_cpr.o_apply)
+    env.flag("mode_change", dut.u_lms.o_mode_change)
+    thresholds = {LMS_MSE_ENTER: DD_ENTER, LMS_MSE_EXIT: DD_EXIT}
+    await env.apply({**base_settings(word, codes), **thresholds, LMS_CTRL: lms_ctrl(freeze=1),
+                     MSE_CTRL: 4})
+    await env.cycles(150)
+
+    async def mse_register():
+        readings = []
+        for _ in range(4):
+            readings.append(await env.read(MSE))
+            await env.cycles(10)
+        return float(np.mean(readings))
+
+    # firmware search over the sampling phase, LMS frozen
+    bank = 0
+    candidates = []
+    for p in (0, 1):
+        for quarter in range(4):
+            taps = targets.dispersion_taps(estimate_km, delay=quarter / 4, gain=gain)
+            bank ^= 1
+            await env.load_bank(bank, taps, p)
+            await env.apply({FFE_CTRL: bank, CARRIER_CTRL: 0x60})
+            await env.cycles(160)
+            reading = await mse_register()
+            candidates.append((reading, p, quarter, taps))
+            env.log(f"preload p {p}, delay {quarter}/4 sample: MSE register "
+                    f"{targets.db(reading / 65536):.2f} dB")
+    _, p, quarter, taps = min(candidates, key=lambda item: item[0])
+
+    # chosen preload, still frozen, then adaptation from the tagged block
+    bank ^= 1
+    await env.load_bank(bank, taps, p)
+    await env.apply({FFE_CTRL: bank})
+    await env.cycles(160)
+    start_register = await mse_register()
+    dd_at_start = bool(await env.read(STATUS) & STATUS_DD_MODE)
+    env.probe("z_i", dut.u_cpr.o_z_i, dut.u_cpr.o_valid)
+    env.probe("z_q", dut.u_cpr.o_z_q, dut.u_cpr.o_valid)
+    start = await env.apply({LMS_CTRL: lms_ctrl(step_k=10), MSE_CTRL: 6})
+    run_blocks = 2500
+    await env.cycles(run_blocks + 60)
+    records_i, records_q = env.stop_probe("z_i"), env.stop_probe("z_q")
+    dd_at_end = bool(await env.read(STATUS) & STATUS_DD_MODE)
+    end_register = await env.read(MSE)
+    seconds = env.finish()
+
+    # output MSE per block from the tagged block on
+    cycles, z = cpr_symbols(records_i, records_q)
+    tagged = [cycle for cycle in env.flags["cpr_apply"][1] if cycle >= start]
+    assert tagged, "no phase tracker block carried the apply tag"
+    keep = cycles >= tagged[0]
+    cycles, z = cycles[keep], z[keep]
+    assert np.all(np.diff(cycles) == 1), "phase tracker output not continuous"
+    assert cycles.size >= run_blocks, f"only {cycles.size} blocks recorded"
+    cycles, z = cycles[:run_blocks], z[:run_blocks]
+    soft = z.ravel()
+    tail = soft[-1000 * SYMBOLS:]
+    lag, fit = targets.find_lag(tail[:6000], link.symbols)
+    lag -= soft.size - tail.size
+    mse = targets.data_mse(z, reference[lag:lag + soft.size].reshape(z.shape))
+    mode_changes = [cycle for cycle in env.flags["mode_change"][1] if cycle >= start]
+
+    start_mse = np.mean(mse[:10])
+    steady = np.mean(mse[-1000:])
+    window = 10
+    smooth = np.convolve(mse, np.ones(window) / window, mode="valid")  # entry i ends at block i+window-1
+    limit = steady * 10 ** (CONVERGENCE_BOUND_DB / 10)
+    target_block = CONVERGENCE_SYMBOLS // SYMBOLS  # last block inside 30,000 symbols
+    at_target = smooth[target_block - window + 1]
+    reached = np.nonzero(smooth <= limit)[0]
+    first_symbols = (int(reached[0]) + window) * SYMBOLS if reached.size else None
+    above = np.nonzero(smooth > limit)[0]
+    settled_symbols = (int(above[-1]) + 1 + window) * SYMBOLS if above.size else window * SYMBOLS
+    start_above = targets.db(start_mse / steady)
+    trace = [targets.db(np.mean(mse[first:first + 100])) for first in range(0, 1000, 100)]
+
+    env.log(f"symbol lag {lag}, gain on the last blocks {abs(fit):.3f} at "
+            f"{np.degrees(np.angle(fit)):.0f} deg; preload p {p}, delay {quarter}/4; MSE register "
+            f"{targets.db(start_register / 65536):.2f} dB at start and "
+            f"{targets.db(max(end_register, 1) / 65536):.2f} dB at the end; DD mode at start "
+            f"{dd_at_start}, at end {dd_at_end}, mode changes during the run {len(mode_changes)}")
+    env.log(f"output MSE at start {targets.db(start_mse):.2f} dB ({start_above:.2f} dB above steady "
+            f"state), at {CONVERGENCE_SYMBOLS} symbols {targets.db(at_target):.2f} dB, steady state "
+            f"{targets.db(steady):.2f} dB (blocks {run_blocks - 1000} to {run_blocks}); within 1 dB "
+            f"after {first_symbols} symbols, and from {settled_symbols} symbols on; per 100 blocks "
+            + " ".join(f"{value:.2f}" for value in trace) + f" dB; {seconds:.1f} s wall")
+
+    start_ok = start_above >= START_ABOVE_MIN_DB
+    dd_ok = dd_at_start and dd_at_end and not mode_changes
+    passed = (first_symbols is not None and first_symbols <= CONVERGENCE_SYMBOLS
+              and at_target <= limit)
+    name = "convergence_from_above"
+    record_result(name, "link", f"16-QAM {length_km:.0f} km CSPR {DD_LINK['cspr_db']} dB roll-off "
+                  f"{DD_LINK['rolloff']} SNR {DD_LINK['snr_db']} dB delay {delay:.3f}", "-", "-", True)
+    record_result(name, "preload", f"{estimate_km:.0f} km estimate p {p} delay {quarter}/4", "-",
+                  "-", True)
+    record_result(name, "float MSE, least-squares taps", f"{targets.db(float_best):.2f}", "-", "dB",
+                  True)
+    record_result(name, "float MSE, best preload candidate",
+                  f"{targets.db(min(float_preloads)):.2f}", "-", "dB", True)
+    record_result(name, "decision-directed mode at start and end, mode changes",
+                  f"{dd_at_start} {dd_at_end} {len(mode_changes)}", "True True 0", "-", dd_ok)
+    record_result(name, "output MSE at start", f"{targets.db(start_mse):.2f}", "-", "dB", True)
+    record_result(name, "steady-state output MSE", f"{targets.db(steady):.2f}", "-", "dB", True)
+    record_result(name, "start above steady state", f"{start_above:.2f}",
+                  f">= {START_ABOVE_MIN_DB}", "dB", start_ok)
+    record_result(name, f"output MSE at {CONVERGENCE_SYMBOLS} symbols", f"{targets.db(at_target):.2f}",
+                  "-", "dB", True)
+    record_result(name, f"MSE above steady state at {CONVERGENCE_SYMBOLS} symbols",
+                  f"{targets.db(at_target / steady):.2f}", f"<= {CONVERGENCE_BOUND_DB}", "dB",
+                  at_target <= limit)
+    record_result(name, "symbols to within 1 dB", first_symbols, f"<= {CONVERGENCE_SYMBOLS}",
+                  "symbols", passed)
+    record_result(name, "symbols to stay within 1 dB", settled_symbols, "-", "symbols", True)
+    record_result(name, "wall time", f"{seconds:.1f}", "-", "s", True)
+    assert start_ok, f"start only {start_above:.2f} dB above steady state"
+    assert dd_ok, (f"decision-directed mode at start {dd_at_start}, at end {dd_at_end}, "
+                   f"{len(mode_changes)} mode changes")
+    assert passed, (f"within 1 dB after {first_symbols} symbols, "
+                    f"{targets.db(at_target / steady):.2f} dB above steady state at "
+                    f"{CONVERGENCE_SYMBOLS} symbols")
