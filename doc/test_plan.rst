@@ -68,7 +68,8 @@ run with ``make targets``.
      - ``bqk_top``
      - throughput and latency over 10,000 cycles with swaps, mode changes,
        freeze and slips, output SNR against the floating-point receiver, and
-       convergence from preloaded 40 km taps
+       convergence from preloaded 40 km taps, also from a preload 4 dB above
+       steady state
 
 ``make formal`` proves at 14 lanes that the output buffer never reorders,
 duplicates or loses a block outside the drop rule, holds a presented beat
