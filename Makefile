@@ -100,7 +100,7 @@ mutants: check-tools
 # compiles in under two minutes. The 140-lane suites are left out. A failed
 # suite or a tool error fails the target, and the totals are held against
 # COVERAGE_MIN in percent.
-COVERAGE_MIN ?= 0
+COVERAGE_MIN ?= 90
 COVERAGE_SUITES ?= $(shell awk -F'\t' '!/^[[:space:]]*\#/ && $$5 ~ /(^|,)LANES=14(,|$$)/ \
 	{ printf "%s%s", sep, $$1; sep = "," }' dv/tests/suites.tsv)
 COVERAGE_BUILD = $(BUILD)/coverage

@@ -88,5 +88,5 @@ Not yet covered
   6 dB CSPR accuracy run, the 280-lane carrier estimate check (DR-7) and the
   Hilbert constants at 4 samples per symbol are planned only.
 * LMS stability and convergence at 6 dB CSPR.
-* Line and branch coverage is measured by ``make coverage`` but not yet
-  held against the 90% aim.
+* ``make coverage`` holds line and branch coverage of the 14-lane suites
+  at 90 % or more, but it is not part of ``make ci`` yet.
