@@ -44,7 +44,6 @@ module bqk_lms
 );
 
   localparam int unsigned ERRORS = err_symbols(LANES);
-  localparam int unsigned D_LMS = 17;  // loop delay in blocks
   localparam int unsigned CORE_LATENCY = 6;
   localparam int PAD = int'(D_LMS) - int'(FFE_LATENCY + CPR_LATENCY + CORE_LATENCY);
   localparam int unsigned PAD_STAGES = (PAD > 0) ? PAD : 0;

@@ -38,6 +38,7 @@ package bqk_pkg;
   localparam int unsigned NOISE_SCALE_W = 20;  // demapper noise scale, see design notes
   localparam int unsigned GUARD_THRESH_MIN = 48;  // 0.75 sample in 2.6
   localparam int unsigned HOLDOFF_W = 8;
+  localparam int unsigned D_LMS = 17;  // LMS loop delay in blocks
 
   // APB
   localparam int unsigned APB_ADDR_W = 12;

@@ -4,7 +4,6 @@ module bqk_regs
 #(
     parameter int unsigned LANES    = 140,
     parameter bit          LOW_CSPR = 1'b0,
-    parameter int unsigned D_LMS    = 17,
 
     localparam int unsigned CLIP_INC_W  = $clog2(LANES + 1),
     localparam int unsigned FLOOR_INC_W = $clog2(rlanes(LANES, LOW_CSPR) + 1)

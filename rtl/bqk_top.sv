@@ -77,11 +77,9 @@ module bqk_top
   logic [    PHASE_W-1:0] cpr_phase;
   logic                   dd_mode;
 
-  // HOLDOFF writes are clamped to the LMS loop delay in blocks
   bqk_regs #(
       .LANES   (LANES),
-      .LOW_CSPR(LOW_CSPR),
-      .D_LMS   (17)
+      .LOW_CSPR(LOW_CSPR)
   ) u_regs (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
