@@ -5,8 +5,10 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 SUITE_TIMEOUT ?= 900
 
-# Each configuration is a comma-separated list of top-level parameters.
+# Each configuration is a comma-separated list of top-level parameters, and
+# LOW_CSPR=1 selects the low-CSPR file list.
 LINT_CONFIGS ?= LANES=14 LANES=140
+LOW_CSPR_FILE_LIST ?= rtl/bqk_lowcspr.f
 SYNTH_LANES ?= 140
 PNR_LANES ?= 14
 
@@ -39,6 +41,7 @@ SLANG_LINT = slang --top $(TOP) -Wextra -Werror -q
 comma := ,
 config_name = $(subst =,-,$(subst $(comma),_,$(1)))
 config_words = $(subst $(comma), ,$(1))
+config_file_list = $(if $(filter LOW_CSPR=1,$(call config_words,$(1))),$(LOW_CSPR_FILE_LIST),$(FILE_LIST))
 
 .PHONY: ci lint test targets elab mutants formal synth pnr coverage clean check-file-list check-waivers check-tools
 
@@ -46,7 +49,9 @@ ci: lint test elab mutants formal
 
 # CHECKS
 check-file-list:
-	@test -f $(FILE_LIST) || { echo "error: $(FILE_LIST) is missing"; exit 1; }
+	@for list in $(sort $(foreach config,$(LINT_CONFIGS),$(call config_file_list,$(config)))); do \
+	  test -f $$list || { echo "error: $$list is missing"; exit 1; }; \
+	done
 
 check-waivers:
 	@awk 'FNR == 1 { reason = 0 } \
@@ -65,12 +70,12 @@ check-tools:
 define config_rules
 lint-$(call config_name,$(1)): check-file-list check-waivers
 	@echo "lint $(1)"
-	$(VERILATOR_LINT) $(addprefix -G,$(call config_words,$(1))) $(LINT_WAIVERS) -f $(FILE_LIST)
-	$(SLANG_LINT) $(addprefix -G ,$(call config_words,$(1))) -f $(SLANG_WAIVERS) -f $(FILE_LIST)
+	$(VERILATOR_LINT) $(addprefix -G,$(call config_words,$(1))) $(LINT_WAIVERS) -f $(call config_file_list,$(1))
+	$(SLANG_LINT) $(addprefix -G ,$(call config_words,$(1))) -f $(SLANG_WAIVERS) -f $(call config_file_list,$(1))
 
 elab-$(call config_name,$(1)): check-file-list check-tools
 	@echo "elab $(1)"
-	$(call ELAB_RUN,$(TOP),$(call config_words,$(1)),$(FILE_LIST))
+	$(call ELAB_RUN,$(TOP),$(call config_words,$(1)),$(call config_file_list,$(1)))
 endef
 $(foreach config,$(LINT_CONFIGS),$(eval $(call config_rules,$(config))))
 

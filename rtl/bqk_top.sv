@@ -44,11 +44,6 @@ module bqk_top
   localparam int unsigned CLIP_INC_W = $clog2(LANES + 1);
   localparam int unsigned FLOOR_INC_W = $clog2(RLANES + 1);
 
-  // The low-CSPR build needs the upsampler, which is not part of this release
-  if (LOW_CSPR) begin : gen_no_low_cspr
-    $error("bqk_top: the low-CSPR build is not available");
-  end
-
   // REGISTERS
   logic                   soft_rst;
   logic                   apply_tag;
@@ -144,6 +139,31 @@ module bqk_top
       .o_gain      (agc_gain)
   );
 
+  // INTERPOLATOR
+  logic                         recon_valid;
+  logic                         recon_apply;
+  logic [RLANES-1:0][INT_W-1:0] recon_int;
+
+  if (LOW_CSPR) begin : gen_interp
+    bqk_interp #(
+        .LANES(LANES)
+    ) u_interp (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_soft_rst(soft_rst),
+        .i_valid   (ingress_valid),
+        .i_apply   (ingress_apply),
+        .i_int     (ingress_int),
+        .o_valid   (recon_valid),
+        .o_apply   (recon_apply),
+        .o_int     (recon_int)
+    );
+  end else begin : gen_no_interp
+    assign recon_valid = ingress_valid;
+    assign recon_apply = ingress_apply;
+    assign recon_int   = ingress_int;
+  end
+
   // LOG
   logic                         log_valid;
   logic                         log_apply;
@@ -155,9 +175,9 @@ module bqk_top
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_soft_rst   (soft_rst),
-      .i_valid      (ingress_valid),
-      .i_apply      (ingress_apply),
-      .i_int        (ingress_int),
+      .i_valid      (recon_valid),
+      .i_apply      (recon_apply),
+      .i_int        (recon_int),
       .i_cfg        (cfg.log),
       .o_valid      (log_valid),
       .o_apply      (log_apply),
@@ -253,6 +273,35 @@ module bqk_top
       .o_q       (nco_q)
   );
 
+  // DECIMATOR
+  logic                          eq_valid;
+  logic                          eq_apply;
+  logic [LANES-1:0][FIELD_W-1:0] eq_i;
+  logic [LANES-1:0][FIELD_W-1:0] eq_q;
+
+  if (LOW_CSPR) begin : gen_decim
+    bqk_decim #(
+        .LANES(LANES)
+    ) u_decim (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_soft_rst(soft_rst),
+        .i_valid   (nco_valid),
+        .i_apply   (nco_apply),
+        .i_i       (nco_i),
+        .i_q       (nco_q),
+        .o_valid   (eq_valid),
+        .o_apply   (eq_apply),
+        .o_i       (eq_i),
+        .o_q       (eq_q)
+    );
+  end else begin : gen_no_decim
+    assign eq_valid = nco_valid;
+    assign eq_apply = nco_apply;
+    assign eq_i     = nco_i;
+    assign eq_q     = nco_q;
+  end
+
   // TAP BANK
   localparam int unsigned SYMBOLS = symbols(LANES);
 
@@ -275,7 +324,7 @@ module bqk_top
   bqk_tap_bank u_tap_bank (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_apply      (nco_apply),
+      .i_apply      (eq_apply),
       .i_cfg        (cfg.ffe),
       .i_tap_wr     (tap_wr),
       .i_tap_bank   (tap_bank),
@@ -319,10 +368,10 @@ module bqk_top
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_soft_rst(soft_rst),
-      .i_valid   (nco_valid),
-      .i_apply   (nco_apply),
-      .i_x_i     (nco_i),
-      .i_x_q     (nco_q),
+      .i_valid   (eq_valid),
+      .i_apply   (eq_apply),
+      .i_x_i     (eq_i),
+      .i_x_q     (eq_q),
       .i_tap_i   (tap_i),
       .i_tap_sum (tap_sum),
       .i_tap_diff(tap_diff),
@@ -392,9 +441,9 @@ module bqk_top
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_soft_rst   (soft_rst),
-      .i_x_valid    (nco_valid),
-      .i_x_i        (nco_i),
-      .i_x_q        (nco_q),
+      .i_x_valid    (eq_valid),
+      .i_x_i        (eq_i),
+      .i_x_q        (eq_q),
       .i_z_valid    (ffe_valid),
       .i_z_p        (ffe_p),
       .i_z_i        (ffe_y_i),
