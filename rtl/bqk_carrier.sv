@@ -25,15 +25,24 @@ module bqk_carrier
   localparam int unsigned SUM_W = FIELD_W + $clog2(LANES) + 1;
   localparam int unsigned ERR_W = SUM_W + 1;
   localparam int unsigned SHIFT_W = 4;
-  localparam int unsigned EXTRA_FRAC = 8;
-  localparam int unsigned ACC_W = FIELD_W + EXTRA_FRAC;
-  localparam int unsigned NEXT_W = (ACC_W > ERR_W + 1 ? ACC_W : ERR_W + 1) + 1;
+  localparam int unsigned MEAN_FRAC = 16;  // mean error and accumulator extra fraction
+  localparam int unsigned LANES_LOG = $clog2(LANES);
+  localparam int unsigned RECIP_SHIFT = MEAN_FRAC - 1 + LANES_LOG;
+  localparam int unsigned RECIP = ((1 << (RECIP_SHIFT + 1)) + LANES) / (2 * LANES);
+  localparam int unsigned RECIP_W = MEAN_FRAC + 2;
+  localparam int unsigned MEAN_SHIFT = RECIP_SHIFT - MEAN_FRAC;
+  localparam int unsigned PROD_W = ERR_W + RECIP_W;
+  localparam int unsigned MEAN_W = FIELD_W + 1 + MEAN_FRAC;
+  localparam int unsigned ACC_W = FIELD_W + MEAN_FRAC;
+  localparam int unsigned NEXT_W = (ACC_W > MEAN_W + 1 ? ACC_W : MEAN_W + 1) + 1;
+  localparam logic signed [RECIP_W-1:0] RECIP_VALUE = RECIP_W'(RECIP);
+  localparam logic signed [PROD_W-1:0] MEAN_ROUND = PROD_W'(1) <<< (MEAN_SHIFT - 1);
   localparam int unsigned DIFF_W = FIELD_W + 1;
   localparam logic signed [NEXT_W-1:0] ACC_MAX = NEXT_W'((1 << (ACC_W - 1)) - 1);
   localparam logic signed [NEXT_W-1:0] ACC_MIN = -NEXT_W'(1 << (ACC_W - 1));
   localparam logic signed [DIFF_W-1:0] OUT_MAX = DIFF_W'((1 << (FIELD_W - 1)) - 1);
   localparam logic signed [DIFF_W-1:0] OUT_MIN = -DIFF_W'(1 << (FIELD_W - 1));
-  localparam logic [SHIFT_W-1:0] SHIFT_RESET = 4'd6;
+  localparam logic [SHIFT_W-1:0] SHIFT_RESET = 4'd7;
 
   // SUBTRACTION
   logic                            valid_r;
@@ -94,27 +103,39 @@ module bqk_carrier
     error_r <= ERR_W'(block_sum) - ERR_W'($signed(level_r)) * ERR_W'(LANES);
   end
 
-  // loop shift for the tagged slot entering the error stage
+  // MEAN ERROR PER SAMPLE
+  logic signed [PROD_W-1:0] mean_product;
+  logic signed [MEAN_W-1:0] mean_r;
+  logic                     valid_mean_r;
+  logic                     apply_mean_r;
+
+  assign mean_product = PROD_W'(error_r) * PROD_W'(RECIP_VALUE);
+
+  always_ff @(posedge i_clk) begin
+    mean_r <= MEAN_W'((mean_product + MEAN_ROUND) >>> MEAN_SHIFT);
+  end
+
+  // loop shift for the tagged slot entering the mean stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       loop_shift_r <= SHIFT_RESET;
-    end else if (apply_r) begin
+    end else if (apply_error_r) begin
       loop_shift_r <= i_cfg.loop_shift;
     end
   end
 
   // ROUNDED STEP
-  logic signed [    ERR_W:0] round_add;
-  logic signed [    ERR_W:0] step;
-  logic signed [    ERR_W:0] step_r;
+  logic signed [   MEAN_W:0] round_add;
+  logic signed [   MEAN_W:0] step;
+  logic signed [   MEAN_W:0] step_r;
   logic                      valid_step_r;
   logic                      freeze_r;
   logic                      override_r;
   logic        [FIELD_W-1:0] level_set_r;
 
   always_comb begin
-    round_add = (loop_shift_r == '0) ? '0 : (ERR_W + 1)'(1) <<< (loop_shift_r - 1'b1);
-    step = ((ERR_W + 1)'(error_r) + round_add) >>> loop_shift_r;
+    round_add = (loop_shift_r == '0) ? '0 : (MEAN_W + 1)'(1) <<< (loop_shift_r - 1'b1);
+    step = ((MEAN_W + 1)'(mean_r) + round_add) >>> loop_shift_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -127,7 +148,7 @@ module bqk_carrier
       freeze_r    <= 1'b0;
       override_r  <= 1'b0;
       level_set_r <= '0;
-    end else if (apply_error_r) begin
+    end else if (apply_mean_r) begin
       freeze_r    <= i_cfg.freeze;
       override_r  <= i_cfg.use_set;
       level_set_r <= i_cfg.level_set;
@@ -143,7 +164,7 @@ module bqk_carrier
     if (!i_rst_n || i_soft_rst) begin
       acc_r <= '0;
     end else if (override_r) begin
-      acc_r <= {level_set_r, EXTRA_FRAC'(0)};
+      acc_r <= {level_set_r, MEAN_FRAC'(0)};
     end else if (valid_step_r && !freeze_r) begin
       if (acc_sum > ACC_MAX) begin
         acc_r <= ACC_W'(ACC_MAX);
@@ -162,13 +183,17 @@ module bqk_carrier
       apply_r       <= 1'b0;
       valid_error_r <= 1'b0;
       apply_error_r <= 1'b0;
+      valid_mean_r  <= 1'b0;
+      apply_mean_r  <= 1'b0;
       valid_step_r  <= 1'b0;
     end else begin
       valid_r       <= i_valid & ~i_soft_rst;
       apply_r       <= i_apply;
       valid_error_r <= valid_r & ~i_soft_rst;
       apply_error_r <= apply_r;
-      valid_step_r  <= valid_error_r & ~i_soft_rst;
+      valid_mean_r  <= valid_error_r & ~i_soft_rst;
+      apply_mean_r  <= apply_error_r;
+      valid_step_r  <= valid_mean_r & ~i_soft_rst;
     end
   end
 

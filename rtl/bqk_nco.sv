@@ -2,7 +2,8 @@
 module bqk_nco
   import bqk_pkg::*;
 #(
-    parameter int unsigned LANES = 140
+    parameter int unsigned LANES    = 140,
+    parameter bit          LOW_CSPR = 1'b0
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -24,7 +25,8 @@ module bqk_nco
   localparam int unsigned SINCOS_LATENCY = 3;
   localparam int unsigned ALIGN = 2 + SINCOS_LATENCY;
   localparam int unsigned FACTOR_DIGITS = $clog2(LANES) + 2;
-  localparam logic [NCO_W-1:0] PHASE_ROUND = NCO_W'(1) << (NCO_W - TRIG_PHASE_W - 1);
+  localparam int unsigned WORD_W = NCO_W + (LOW_CSPR ? 1 : 0);  // extra bit keeps F/2 exact
+  localparam logic [WORD_W-1:0] PHASE_ROUND = WORD_W'(1) << (WORD_W - TRIG_PHASE_W - 1);
   localparam int unsigned SUM_AB_W = FIELD_W + 1;
   localparam int unsigned TRIG_SUM_W = TRIG_W + 1;
   localparam int unsigned PROD_W = FIELD_W + TRIG_SUM_W;
@@ -35,34 +37,56 @@ module bqk_nco
   localparam logic signed [SHIFTED_W-1:0] OUT_MAX = SHIFTED_W'((1 << (FIELD_W - 1)) - 1);
   localparam logic signed [SHIFTED_W-1:0] OUT_MIN = -SHIFTED_W'(1 << (FIELD_W - 1));
 
-  // Multiply by a constant as signed-digit shifts and adds.
-  function automatic logic [NCO_W-1:0] times_constant(input logic [NCO_W-1:0] value,
-                                                      input int unsigned factor);
-    logic [NCO_W-1:0] sum;
-    int unsigned rest;
-    sum  = '0;
-    rest = factor;
-    for (int digit = 0; digit < FACTOR_DIGITS; digit++) begin
-      if (rest[1:0] == 2'b11) begin
-        sum  = sum - (value << digit);
-        rest = rest + 1;
+  // Multiply by a constant as signed-digit shifts, left in carry-save form.
+  // The carry-propagate add waits for the next stage, because a full add
+  // here after the frequency select leaves almost no slack at 400 MHz.
+  function automatic logic [1:0][WORD_W-1:0] times_constant(input logic [WORD_W-1:0] value,
+                                                            input int unsigned factor);
+    logic        [WORD_W-1:0] sum;
+    logic        [WORD_W-1:0] carry;
+    logic        [WORD_W-1:0] term;
+    logic        [WORD_W-1:0] negatives;
+    logic                     active;
+    int unsigned              rest;
+    sum       = '0;
+    carry     = '0;
+    negatives = '0;
+    rest      = factor;
+    for (int digit = 0; digit <= FACTOR_DIGITS; digit++) begin
+      active = 1'b1;
+      if (digit == FACTOR_DIGITS) begin
+        term = negatives;
+      end else if (rest[1:0] == 2'b11) begin
+        term      = ~(value << digit);
+        negatives = negatives + 1'b1;
+        rest      = rest + 1;
       end else if (rest[1:0] == 2'b01) begin
-        sum  = sum + (value << digit);
+        term = value << digit;
         rest = rest - 1;
+      end else begin
+        term   = '0;
+        active = 1'b0;
+      end
+      if (active) begin
+        {carry, sum} = {((sum & carry) | (sum & term) | (carry & term)) << 1, sum ^ carry ^ term};
       end
       rest = rest >> 1;
     end
-    return sum;
+    return {carry, sum};
   endfunction
 
   // FREQUENCY AND LANE STEPS
-  logic [NCO_W-1:0]            freq_r;
-  logic [NCO_W-1:0]            freq;
-  logic [LANES-1:0][NCO_W-1:0] lane_step_r;
-  logic [NCO_W-1:0]            block_step_r;
-  logic [NCO_W-1:0]            theta_r;
+  logic [ NCO_W-1:0]                         freq_r;
+  logic [ NCO_W-1:0]                         freq;
+  logic [WORD_W-1:0]                         freq_word;
+  logic [ LANES-1:0][       1:0][WORD_W-1:0] lane_step_r;  // sum and carry
+  logic [       1:0][WORD_W-1:0]             block_step_r;  // sum and carry
+  logic [WORD_W-1:0]                         theta_r;
 
-  assign freq = i_apply ? i_cfg.freq : freq_r;
+  assign freq      = i_apply ? i_cfg.freq : freq_r;
+  // Sign-extend so that a negative offset stays negative at the half-sample
+  // step; zero extension would add half a turn to every odd lane.
+  assign freq_word = WORD_W'($signed(freq));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -71,14 +95,14 @@ module bqk_nco
       theta_r      <= '0;
     end else begin
       freq_r       <= freq;
-      block_step_r <= times_constant(freq, LANES);
-      theta_r      <= i_soft_rst ? '0 : theta_r + block_step_r;
+      block_step_r <= times_constant(freq_word, LANES);
+      theta_r      <= i_soft_rst ? '0 : theta_r + block_step_r[0] + block_step_r[1];
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_step_r[lane] <= times_constant(freq, lane);
+      lane_step_r[lane] <= times_constant(freq_word, lane);
     end
   end
 
@@ -87,7 +111,8 @@ module bqk_nco
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      phase_r[lane] <= TRIG_PHASE_W'((theta_r + lane_step_r[lane] + PHASE_ROUND) >> (NCO_W - TRIG_PHASE_W));
+      phase_r[lane] <= TRIG_PHASE_W'((theta_r + lane_step_r[lane][0] + lane_step_r[lane][1] +
+                                      PHASE_ROUND) >> (WORD_W - TRIG_PHASE_W));
     end
   end
 

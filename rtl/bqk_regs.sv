@@ -114,18 +114,20 @@ module bqk_regs
   localparam logic [INT_W-1:0] FLOOR_MIN = INT_W'(1);
   localparam logic [INT_W-1:0] FLOOR_MAX = INT_W'((1 << (INT_W - 1)) - 1);
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_MIN = HOLDOFF_W'(D_LMS);
+  localparam logic [3:0] AGC_SHIFT_MIN = 4'd3;  // smallest stable gain loop shift
+  localparam logic [3:0] CARRIER_SHIFT_MIN = 4'd2;  // smallest stable carrier loop shift
 
   // RESET VALUES
   localparam cfg_t CFG_RESET = '{
       agc: '{
           dark_level: '0,
           gain_set: GAIN_W'(12'h100),
-          loop_shift: 4'd8,
+          loop_shift: 4'd9,
           use_set: 1'b0,
           freeze: 1'b0
       },
       log: '{floor_level: INT_W'(1)},
-      carrier: '{level_set: '0, loop_shift: 4'd6, use_set: 1'b0, freeze: 1'b0},
+      carrier: '{level_set: '0, loop_shift: 4'd7, use_set: 1'b0, freeze: 1'b0},
       nco: '{freq: '0},
       ffe: '{bank_sel: 1'b0},
       lms: '{
@@ -373,7 +375,11 @@ module bqk_regs
           write_data = merge_bytes(image_agc_ctrl, i_pwdata, i_pstrb);
           shadow_nxt.agc.freeze = write_data[0];
           shadow_nxt.agc.use_set = write_data[1];
-          shadow_nxt.agc.loop_shift = write_data[7:4];
+          if (write_data[7:4] < AGC_SHIFT_MIN) begin
+            shadow_nxt.agc.loop_shift = AGC_SHIFT_MIN;
+          end else begin
+            shadow_nxt.agc.loop_shift = write_data[7:4];
+          end
         end
         ADDR_AGC_GAIN_SET: begin
           write_data = merge_bytes(image_agc_gain_set, i_pwdata, i_pstrb);
@@ -397,7 +403,11 @@ module bqk_regs
           write_data = merge_bytes(image_carrier_ctrl, i_pwdata, i_pstrb);
           shadow_nxt.carrier.freeze = write_data[0];
           shadow_nxt.carrier.use_set = write_data[1];
-          shadow_nxt.carrier.loop_shift = write_data[7:4];
+          if (write_data[7:4] < CARRIER_SHIFT_MIN) begin
+            shadow_nxt.carrier.loop_shift = CARRIER_SHIFT_MIN;
+          end else begin
+            shadow_nxt.carrier.loop_shift = write_data[7:4];
+          end
         end
         ADDR_CARRIER_SET: begin
           write_data = merge_bytes(image_carrier_set, i_pwdata, i_pstrb);
@@ -659,6 +669,10 @@ module bqk_regs
 
   assert property (shadow_r.log.floor_level inside {[FLOOR_MIN : FLOOR_MAX]})
   else $error("bqk_regs: LOG_FLOOR out of range");
+
+  assert property (shadow_r.agc.loop_shift >= AGC_SHIFT_MIN &&
+                   shadow_r.carrier.loop_shift >= CARRIER_SHIFT_MIN)
+  else $error("bqk_regs: LOOP_SHIFT below its minimum");
 
   // Interrupt output follows status and enable
   assert property (o_irq == |(irq_status_r & irq_enable_r))

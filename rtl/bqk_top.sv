@@ -257,7 +257,8 @@ module bqk_top
   logic [RLANES-1:0][FIELD_W-1:0] nco_q;
 
   bqk_nco #(
-      .LANES(RLANES)
+      .LANES   (RLANES),
+      .LOW_CSPR(LOW_CSPR)
   ) u_nco (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -324,6 +325,7 @@ module bqk_top
   bqk_tap_bank u_tap_bank (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_soft_rst   (soft_rst),
       .i_apply      (eq_apply),
       .i_cfg        (cfg.ffe),
       .i_tap_wr     (tap_wr),

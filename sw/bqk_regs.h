@@ -44,10 +44,10 @@
 
 /* Reset values */
 #define BQK_ID_VALUE             0x42514B10u
-#define BQK_AGC_CTRL_RESET       0x00000080u
+#define BQK_AGC_CTRL_RESET       0x00000090u
 #define BQK_AGC_GAIN_SET_RESET   0x00000100u
 #define BQK_LOG_FLOOR_RESET      0x00000001u
-#define BQK_CARRIER_CTRL_RESET   0x00000060u
+#define BQK_CARRIER_CTRL_RESET   0x00000070u
 #define BQK_LMS_CTRL_RESET       0x0000000Au
 #define BQK_LMS_MSE_ENTER_RESET  0x0000066Eu
 #define BQK_LMS_MSE_EXIT_RESET   0x00001027u
@@ -110,13 +110,19 @@
 #define BQK_IRQ_APPLY_IGNORED_MASK    0x00000040u
 #define BQK_IRQ_ALL_MASK              0x0000007Fu
 
-/* AGC_CTRL and CARRIER_CTRL share one layout */
+/* AGC_CTRL and CARRIER_CTRL share one layout, loop gain 2^-LOOP_SHIFT per block */
 #define BQK_LOOP_FREEZE_SHIFT         0u
 #define BQK_LOOP_FREEZE_MASK          0x00000001u
 #define BQK_LOOP_OVERRIDE_SHIFT       1u
 #define BQK_LOOP_OVERRIDE_MASK        0x00000002u
 #define BQK_LOOP_SHIFT_SHIFT          4u
 #define BQK_LOOP_SHIFT_MASK           0x000000F0u
+#define BQK_AGC_LOOP_SHIFT_MIN        3u  /* smaller writes are stored as 3 */
+#define BQK_CARRIER_LOOP_SHIFT_MIN    2u  /* smaller writes are stored as 2 */
+
+/* NCO_FREQ, signed, turns per ADC sample times 2^32 in both builds */
+#define BQK_NCO_FREQ_SHIFT            0u
+#define BQK_NCO_FREQ_MASK             0xFFFFFFFFu
 
 /* AGC_GAIN_SET and AGC_GAIN, unsigned 4.8 */
 #define BQK_AGC_GAIN_SHIFT            0u

@@ -7,7 +7,8 @@ enters straight from the log unit, in the same cycle as the Hilbert input, and
 is delayed inside by exactly ``hilbert_latency(LANES)`` cycles, so it meets
 the phase of the same block. The exponential comes from a table with linear
 interpolation, and sine and cosine come from ``bqk_sincos``. Two multiplies
-per lane give I and Q, rounded and saturated to signed 3.7.
+per lane give I and Q, rounded and saturated to signed 3.7. ``LANES`` is the
+unit's own lane count, which the top sets to ``RLANES``.
 
 Ports
 -----

@@ -6,7 +6,8 @@ output lane is a 63-tap antisymmetric direct-form filter over its own window
 of input samples, so no carry chain runs across the lanes. The window is
 centred on a block that is ``B = ceil(31/LANES)`` blocks older than the newest
 block, and the state carried from cycle to cycle is the history before that
-block plus the lookahead that has arrived after it.
+block plus the lookahead that has arrived after it. In this note ``LANES``
+is the unit's own lane count, which the top sets to ``RLANES``.
 
 Only the 16 odd offsets carry a tap. Per lane we form the 16 differences
 ``x[n-m] - x[n+m]`` first. Each constant is recoded into offset radix-4 digits

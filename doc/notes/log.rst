@@ -65,7 +65,9 @@ With ``I`` the signed 12-bit intensity and ``F`` the active floor:
 
 The result lies between -1420 (``x = 1``) and 710, so no saturation is
 needed. ``o_floor_count`` is the number of lanes with ``clamp`` set when the
-block is valid, and 0 otherwise.
+block is valid, and 0 otherwise. The top runs the unit at ``RLANES``, so in
+the low-CSPR build the count covers all ``2·LANES`` samples of the block,
+interpolated samples included, and ``CNT_W`` is ``clog2(RLANES+1)``.
 
 Tables
 ------

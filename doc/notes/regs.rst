@@ -277,6 +277,12 @@ Write clamps
    * - Field
      - Written value ``v``
      - Stored value
+   * - ``AGC_CTRL.LOOP_SHIFT``
+     - ``v < 3``
+     - 3
+   * - ``CARRIER_CTRL.LOOP_SHIFT``
+     - ``v < 2``
+     - 2
    * - ``LMS_CTRL.STEP_K``
      - ``v < 6`` or ``v > 16``
      - 6 or 16
@@ -293,7 +299,10 @@ Write clamps
      - ``v > 2047``
      - 2047
 
-The stored value is what a read returns and what an APPLY copies. We clamp
+The stored value is what a read returns and what an APPLY copies. The loop
+shift limits are the smallest values at which the gain and carrier loops are
+stable with their loop delays of 7 and 5 blocks (see the Ingress and AGC and
+the Carrier removal notes, section Loop gain and stability). We clamp
 ``LOG_FLOOR`` at 2047 as well, because the log unit compares it with a
 signed 12-bit intensity and a larger code would act as a negative floor.
 
