@@ -93,9 +93,9 @@ Loop delays
    * - Loop
      - Delay
    * - AGC gain
-     - 6 block slots
+     - 7 block slots
    * - carrier estimate
-     - 4 block slots
+     - 5 block slots
    * - phase tracker angle
      - 12 blocks
    * - noise scale from the MSE estimator to the demapper

@@ -244,10 +244,12 @@ Resets
      - initial values
    * - LMS engine (mode, gradients in flight, guard hold-off)
      - radius-directed, empty
-     - radius-directed, empty
+     - radius-directed, empty, then no tap update or guard shift for the
+       first 512 valid blocks after the soft reset ends
    * - both tap banks with their window phases, active bank
      - centre spike, ``p = 0``, bank 0
-     - kept
+     - kept, no update or guard shift in any cycle of the soft reset, tap
+       writes and bank swaps as usual
    * - tap snapshot
      - cleared
      - kept
@@ -327,6 +329,10 @@ When requests meet on one register or resource the outcome is:
      - stored as 48
    * - ``GUARD_CTRL.HOLDOFF`` written below ``D_LMS``
      - stored as ``D_LMS``
+   * - ``AGC_CTRL.LOOP_SHIFT`` written below 3
+     - stored as 3
+   * - ``CARRIER_CTRL.LOOP_SHIFT`` written below 2
+     - stored as 2
    * - ``LMS_CTRL.STEP_K`` written outside 6 to 16
      - stored clamped to 6 or 16
    * - ``LOG_FLOOR`` written as 0
@@ -392,8 +398,9 @@ reserved.
    * - 0x100
      - ``AGC_CTRL``
      - SH
-     - 0x80
-     - [0] ``FREEZE``, [1] ``OVERRIDE``, [7:4] ``LOOP_SHIFT``
+     - 0x90
+     - [0] ``FREEZE``, [1] ``OVERRIDE``, [7:4] ``LOOP_SHIFT`` (3 to 15, loop
+       gain ``2^-LOOP_SHIFT`` per block at any lane count)
    * - 0x104
      - ``AGC_GAIN_SET``
      - SH
@@ -412,8 +419,9 @@ reserved.
    * - 0x110
      - ``CARRIER_CTRL``
      - SH
-     - 0x60
-     - [0] ``FREEZE``, [1] ``OVERRIDE``, [7:4] ``LOOP_SHIFT``
+     - 0x70
+     - [0] ``FREEZE``, [1] ``OVERRIDE``, [7:4] ``LOOP_SHIFT`` (2 to 15, loop
+       gain ``2^-LOOP_SHIFT`` per block at any lane count)
    * - 0x114
      - ``CARRIER_SET``
      - SH
@@ -423,7 +431,8 @@ reserved.
      - ``NCO_FREQ``
      - SH
      - 0
-     - [31:0] frequency word ``F``, turns per sample times ``2^32``
+     - [31:0] frequency word ``F``, signed, turns per ADC sample times
+       ``2^32``, the same offset in both builds
    * - 0x120
      - ``FFE_CTRL``
      - SH

@@ -381,29 +381,41 @@ module bqk_cpr
 
   logic        [ ACC_W-1:0] prop_step_r;
   logic signed [NORM_W-1:0] integ_step_r;
+  cpr_cfg_t                 cfg_norm_r;  // shifts of the block in norm_r
 
-  assign cfg_block = apply_r[ST_NORM] ? cfg_staged_r : cfg_active_r;
+  // Select the shifts with the RECIP multiply, so that the apply multiplexer
+  // stays out of the rounding shifters.
+  assign cfg_block = apply_r[ST_SUM] ? cfg_staged_r : cfg_active_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cfg_active_r <= CFG_RESET;
-    end else if (apply_r[ST_NORM]) begin
+    end else if (apply_r[ST_SUM]) begin
       cfg_active_r <= cfg_staged_r;
     end
   end
 
+  always_ff @(posedge i_clk) cfg_norm_r <= cfg_block;
+
   always_ff @(posedge i_clk) begin
-    prop_step_r  <= ACC_W'(round_shift(norm_r, 5'(cfg_block.kp_shift)));
-    integ_step_r <= round_shift(norm_r, cfg_block.ki_shift);
+    prop_step_r  <= ACC_W'(round_shift(norm_r, 5'(cfg_norm_r.kp_shift)));
+    integ_step_r <= round_shift(norm_r, cfg_norm_r.ki_shift);
   end
 
   // LOOP UPDATE
-  localparam logic signed [NORM_W:0] INTEG_MAX = (NORM_W + 1)'(2 ** (INTEG_W - 1) - 1);
-  localparam logic signed [NORM_W:0] INTEG_MIN = -(NORM_W + 1)'(2 ** (INTEG_W - 1));
+  // A step of magnitude 2^INTEG_W or more saturates the integrator whatever
+  // its value, so it is detected from the upper bits and the add is kept
+  // two bits wider than the integrator to shorten the loop.
+  localparam int unsigned SUM_NARROW_W = INTEG_W + 2;
+  localparam logic signed [SUM_NARROW_W-1:0] INTEG_MAX = SUM_NARROW_W'(2 ** (INTEG_W - 1) - 1);
+  localparam logic signed [SUM_NARROW_W-1:0] INTEG_MIN = -SUM_NARROW_W'(2 ** (INTEG_W - 1));
 
-  logic signed [NORM_W:0] integ_sum;
+  logic                           step_fits;  // the step fits in INTEG_W + 1 bits
+  logic signed [SUM_NARROW_W-1:0] integ_sum;
 
-  assign integ_sum = (NORM_W + 1)'(integ_r) + (NORM_W + 1)'(integ_step_r);
+  assign step_fits = (integ_step_r[NORM_W-1:INTEG_W] == '0)
+      || (integ_step_r[NORM_W-1:INTEG_W] == '1);
+  assign integ_sum = SUM_NARROW_W'(integ_r) + SUM_NARROW_W'($signed(integ_step_r[INTEG_W:0]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_rst) begin
@@ -411,7 +423,9 @@ module bqk_cpr
       integ_r <= '0;
     end else if (valid_r[ST_GAIN]) begin
       acc_r <= acc_r + prop_step_r + ACC_W'(integ_r);
-      if (integ_sum > INTEG_MAX) begin
+      if (!step_fits) begin
+        integ_r <= integ_step_r[NORM_W-1] ? INTEG_W'(INTEG_MIN) : INTEG_W'(INTEG_MAX);
+      end else if (integ_sum > INTEG_MAX) begin
         integ_r <= INTEG_W'(INTEG_MAX);
       end else if (integ_sum < INTEG_MIN) begin
         integ_r <= INTEG_W'(INTEG_MIN);

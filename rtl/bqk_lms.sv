@@ -52,6 +52,9 @@ module bqk_lms
   localparam int unsigned Z_STAGES = (CPR_LATENCY > 1) ? CPR_LATENCY - 1 : 1;
   localparam int unsigned PHASES = 7;
   localparam int unsigned SUPPRESS_W = $clog2(D_LMS);
+  localparam int unsigned RESET_HOLD = 512;  // valid blocks without tap changes after a soft reset
+  localparam int unsigned HOLD_W = $clog2(RESET_HOLD + 1);
+  localparam int unsigned HOLD_DELAY = PAD_STAGES + 5;  // i_zc to the update decision
 
   // SETTINGS RESET VALUES
   localparam logic [4:0] STEP_RESET = 5'd10;
@@ -419,6 +422,34 @@ module bqk_lms
       .o_apply     (o_apply)
   );
 
+  // HOLD AFTER A SOFT RESET
+  // Hold tap changes for RESET_HOLD valid blocks after a soft reset, because
+  // the carrier and phase trackers restart from zero while the banks keep
+  // their trained taps.
+  logic [    HOLD_W-1:0] hold_r;
+  logic                  held;
+  logic [HOLD_DELAY-1:0] held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= '0;
+    end else if (i_soft_rst) begin
+      hold_r <= HOLD_W'(RESET_HOLD);
+    end else if (i_valid && held) begin
+      hold_r <= hold_r - 1'b1;
+    end
+  end
+
+  assign held = hold_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= HOLD_DELAY'({held_r, held});
+    end
+  end
+
   // TAP GUARD
   logic guard_ready;
   logic guard_late;
@@ -448,7 +479,7 @@ module bqk_lms
 
   assign swap_seen = i_active_bank != bank_seen_r;
   assign decide = guard_ready && (guard_late || guard_early) && guard_en_r
-      && (holdoff_r == '0) && !swap_seen && !i_soft_rst;
+      && (holdoff_r == '0) && !held && !swap_seen && !i_soft_rst;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -486,7 +517,7 @@ module bqk_lms
 
   // Drop a shift that leaves in the cycle after a swap. It was computed from
   // the old bank, and the bank shows the swap only one cycle late.
-  assign o_shift_valid = shift_r && !swap_seen;
+  assign o_shift_valid = shift_r && !swap_seen && !i_soft_rst;
   assign o_shift_dir   = shift_dir_r;
   assign o_slip        = slip_r;
 
@@ -501,7 +532,7 @@ module bqk_lms
     end
   end
 
-  assign suppress = decide || o_shift_valid || (suppress_r != '0);
+  assign suppress = decide || o_shift_valid || (suppress_r != '0) || held_r[HOLD_DELAY-1];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -524,6 +555,12 @@ module bqk_lms
   a_shift_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
       o_shift_valid |=> !o_shift_valid [* D_LMS]);
+
+  a_no_shift_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held |-> !decide);
+
+  a_no_shift_in_soft_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_rst |-> !o_shift_valid);
 
   a_slip_after_shift :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip |-> $past(o_shift_valid, 2));

@@ -83,8 +83,9 @@ module bqk_lms_gradient
   assign wr_data = {i_x_q, i_x_i};
 
   bqk_ram_1r1w #(
-      .WIDTH(BLOCK_W),
-      .DEPTH(DEPTH)
+      .WIDTH        (BLOCK_W),
+      .DEPTH        (DEPTH),
+      .ADDRESS_STAGE(1'b1)
   ) u_delay (
       .i_clk    (i_clk),
       .i_wr_en  (i_rst_n),
@@ -172,8 +173,6 @@ module bqk_lms_gradient
   logic [FFE_TAPS-1:0][GRAD_W-1:0] grad_q_r;
   logic                            grad_valid_r;
   logic                            grad_apply_r;
-  logic                            grad_dd_r;
-  logic                            grad_qam64_r;
   logic                            grad_bank_r;
 
   always_ff @(posedge i_clk) begin
@@ -189,9 +188,7 @@ module bqk_lms_gradient
       grad_i_r[t] <= sum_i;
       grad_q_r[t] <= sum_q;
     end
-    grad_dd_r    <= prod_dd_r;
-    grad_qam64_r <= prod_qam64_r;
-    grad_bank_r  <= prod_bank_r;
+    grad_bank_r <= prod_bank_r;
   end
 
   // NORMALIZATION
@@ -202,15 +199,20 @@ module bqk_lms_gradient
   logic scaled_valid_r;
   logic scaled_apply_r;
   logic scaled_bank_r;
-  logic [FACTOR_W-1:0] gain;
+  logic [FACTOR_W-1:0] gain_r;
+  logic [5:0] lead_r;
   logic [4:0] step_k_clamped;
 
-  always_comb begin
-    if (!grad_dd_r) begin
-      gain = grad_qam64_r ? i_gain_rd64 : i_gain_rd16;
+  // Gain of the block's mode, selected with the sum stage to keep the
+  // multiplexer out of the multiply. The power unit is one stage shorter to
+  // match, so the gain and L still come from the same P.
+  always_ff @(posedge i_clk) begin
+    if (!prod_dd_r) begin
+      gain_r <= prod_qam64_r ? i_gain_rd64 : i_gain_rd16;
     end else begin
-      gain = i_gain_dd;
+      gain_r <= i_gain_dd;
     end
+    lead_r <= i_lead;
   end
 
   // Settings load one stage ahead, so the tagged block already sees them
@@ -234,10 +236,10 @@ module bqk_lms_gradient
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < FFE_TAPS; t++) begin
-      scaled_i_r[t] <= $signed(grad_i_r[t]) * $signed({1'b0, gain});
-      scaled_q_r[t] <= $signed(grad_q_r[t]) * $signed({1'b0, gain});
+      scaled_i_r[t] <= $signed(grad_i_r[t]) * $signed({1'b0, gain_r});
+      scaled_q_r[t] <= $signed(grad_q_r[t]) * $signed({1'b0, gain_r});
     end
-    shift_r       <= i_lead + 6'(step_k_r) - 6'(STEP_OFFSET);
+    shift_r       <= lead_r + 6'(step_k_r) - 6'(STEP_OFFSET);
     scaled_bank_r <= grad_bank_r;
   end
 

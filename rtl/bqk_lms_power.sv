@@ -89,12 +89,14 @@ module bqk_lms_power
   end
 
   // CLAMP AND SCALE BY ERROR COUNT
-  logic [POWER_W-1:0] clamped_r;
-  logic [ NORM_W-1:0] scaled_r;
+  // One stage only, because the gradient registers the selected gain a stage
+  // ahead of its use and the gain must still come from the same P.
+  logic [NORM_W-1:0] scaled_r;
 
   always_ff @(posedge i_clk) begin
-    clamped_r <= (power_r < POWER_MIN) ? POWER_MIN : power_r;
-    scaled_r  <= NORM_W'(clamped_r) * NORM_W'(ERRORS);
+    logic [POWER_W-1:0] clamped;
+    clamped = (power_r < POWER_MIN) ? POWER_MIN : power_r;
+    scaled_r <= NORM_W'(clamped) * NORM_W'(ERRORS);
   end
 
   // LEADING ONE AND MANTISSA

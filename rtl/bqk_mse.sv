@@ -181,8 +181,11 @@ module bqk_mse
   logic [ MSE_W-1:0] block_mse_r;
 
   always_ff @(posedge i_clk) begin
-    block_prod_r <= PROD_W'(block_sum_r[TREE_PAD]) *
-        PROD_W'(qam64_r[ST_SUM] ? SCALE_W'(SCALE_QAM64) : SCALE_W'(SCALE_QAM16));
+    if (qam64_r[ST_SUM]) begin
+      block_prod_r <= PROD_W'(block_sum_r[TREE_PAD]) * PROD_W'(SCALE_QAM64);
+    end else begin
+      block_prod_r <= PROD_W'(block_sum_r[TREE_PAD]) * PROD_W'(SCALE_QAM16);
+    end
   end
 
   assign block_rounded = (block_prod_r + (PROD_W'(1) << (SCALE_FRAC - 1))) >> SCALE_FRAC;
@@ -192,29 +195,37 @@ module bqk_mse
   end
 
   // RUNNING AVERAGE
-  logic        [AVG_W-1:0] average_r;  // holds Mf + 2^15, so its top half is the rounded MSE
-  logic                    average_qam64_r;
-  logic signed [  AVG_W:0] difference;
-  logic signed [  AVG_W:0] step;
+  // The shift of each block and its rounding bit are set up one stage early,
+  // off the loop. The rounding bit lies below the 2^15 offset, so the
+  // rounded difference is a single subtraction.
+  logic        [   AVG_W-1:0] average_r;  // holds Mf + 2^15, so its top half is the rounded MSE
+  logic                       average_qam64_r;
+  logic        [         3:0] block_shift_r;
+  logic        [AVG_FRAC-2:0] block_round_r;
+  logic signed [     AVG_W:0] difference;
+  logic signed [     AVG_W:0] step;
 
-  assign cfg_block = apply_r[ST_BLOCK] ? cfg_staged_r : cfg_active_r;
+  assign cfg_block = apply_r[ST_PROD] ? cfg_staged_r : cfg_active_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cfg_active_r <= '{avg_shift: AVG_SHIFT_RESET};
-    end else if (apply_r[ST_BLOCK]) begin
+    end else if (apply_r[ST_PROD]) begin
       cfg_active_r <= cfg_staged_r;
     end
   end
 
-  always_comb begin
-    difference = $signed({1'b0, block_mse_r, AVG_FRAC'(0)}) + (AVG_W + 1)'(1 << (AVG_FRAC - 1)) -
-        $signed({1'b0, average_r});
-    if (cfg_block.avg_shift == 0) begin
-      step = difference;
-    end else begin
-      step = (difference + ((AVG_W + 1)'(1) <<< (cfg_block.avg_shift - 1))) >>> cfg_block.avg_shift;
+  always_ff @(posedge i_clk) begin
+    block_shift_r <= cfg_block.avg_shift;
+    block_round_r <= '0;
+    if (cfg_block.avg_shift != 0) begin
+      block_round_r[cfg_block.avg_shift-1] <= 1'b1;
     end
+  end
+
+  always_comb begin
+    difference = $signed({1'b0, block_mse_r, 1'b1, block_round_r}) - $signed({1'b0, average_r});
+    step = difference >>> block_shift_r;
   end
 
   always_ff @(posedge i_clk) begin

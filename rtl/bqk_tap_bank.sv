@@ -4,6 +4,7 @@ module bqk_tap_bank
 (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
+    input  logic                                      i_soft_rst,
     input  logic                                      i_apply,
     input  ffe_cfg_t                                  i_cfg,
     input  logic                                      i_tap_wr,
@@ -63,11 +64,12 @@ module bqk_tap_bank
   logic                        write;
   logic                        sat_any;
 
-  assign swap   = i_apply && (i_cfg.bank_sel != active_r);
-  assign shift  = i_shift_valid && !swap;
-  assign update = i_upd_valid && !i_shift_valid && !swap && (i_upd_bank == active_r);
-  assign slip   = shift && (i_shift_dir == p_r[active_r]);
-  assign write  = i_tap_wr && (i_tap_bank != active_r);
+  // No tap moves in a soft reset, though swaps and firmware writes still act.
+  assign swap = i_apply && (i_cfg.bank_sel != active_r);
+  assign shift = i_shift_valid && !swap && !i_soft_rst;
+  assign update = i_upd_valid && !i_shift_valid && !swap && !i_soft_rst && (i_upd_bank == active_r);
+  assign slip = shift && (i_shift_dir == p_r[active_r]);
+  assign write = i_tap_wr && (i_tap_bank != active_r);
 
   // UPDATE SUMS
   logic signed [TAP_ACC_W:0] upd_sum_i[FFE_TAPS];
@@ -279,6 +281,9 @@ module bqk_tap_bank
         o_tap_i[t]
     ));
   end
+
+  a_no_move_in_soft_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_rst |-> !shift && !update);
 
   a_swap_flag_follows_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |=> o_active_bank != $past(

@@ -212,8 +212,8 @@ the first block equalized with taps that a guard shift moved across a symbol
 (``p`` wrapped). Both are raised only with ``o_valid``. When the first block
 after the event has ``o_valid`` low, the flag is carried to the next block
 with ``o_valid`` high. The carried flags are cleared by ``i_rst_n`` only, so
-the first valid block after a soft reset can carry a flag from a swap or
-shift during the soft reset.
+the first valid block after a soft reset can carry a flag from a swap
+during the soft reset or from a shift made just before it.
 
 Tap bank
 --------
@@ -249,6 +249,10 @@ The tap bank handles the events of a cycle in this order:
    otherwise. The registers never write during an apply, so a write cannot
    meet a swap. Index 0 to 24 loads a tap, 25 loads ``p``, and 26 to 31 are
    ignored.
+
+In a cycle with ``i_soft_rst`` high the tap bank ignores ``i_shift_valid``
+and ``i_upd_valid``, so no shift, update, slip or ``o_tap_sat`` comes from
+that cycle. Swaps and firmware writes act as in any other cycle.
 
 The tap bank cannot tell a gradient that was computed from blocks equalized
 before a swap or shift. The LMS engine must discard those itself, using
@@ -290,8 +294,11 @@ Resets
 
 ``i_rst_n`` resets both banks to the centre spike with ``p = 0``, makes bank 0
 active, clears the snapshot, the flags and every valid bit. ``i_soft_rst``
-only clears the FFE valid bits. The tap bank has no soft reset input, so both
-banks, ``p``, the active bank and the snapshot are kept.
+clears the FFE valid bits. In the tap bank it resets no state: both banks,
+``p``, the active bank and the snapshot are kept, and only the shifts and
+updates of its cycles are refused (see Events in one cycle). An update or
+shift that the LMS engine presents in the first cycle of a soft reset is
+therefore dropped.
 
 Size and timing
 ---------------
@@ -381,10 +388,10 @@ Ports
      - Dir
      - Width
      - Description
-   * - ``i_clk``, ``i_rst_n``
+   * - ``i_clk``, ``i_rst_n``, ``i_soft_rst``
      - in
      - 1
-     - clock and reset
+     - clock, reset, datapath soft reset
    * - ``i_apply``, ``i_cfg``
      - in
      - 1, ``ffe_cfg_t``

@@ -334,6 +334,8 @@ The update of block ``u`` is on the port in cycle ``u + 17`` with
 * a guard shift decision made in cycle ``u + 16`` leaves in cycle
   ``u + 17``, whether the shift is on ``o_shift_valid`` in that cycle or is
   cancelled there by a swap
+* the block is held after a soft reset, that is the hold counter was not
+  zero in cycle ``u + 11`` (see Hold after a soft reset)
 
 In the last case ``o_upd_valid`` is low in cycle ``u + 17``, the same cycle
 as the shift or the cancelled shift, so ``o_upd_valid`` and
@@ -401,16 +403,19 @@ The comparison made from the taps on the ports in cycle ``τ`` uses the
 It is ready only when neither reset was asserted in cycles ``τ`` to
 ``τ + 4``. A shift is decided in cycle ``τ + 5`` when the comparison gives a
 side, the ``GUARD_EN`` in effect in that cycle is set, the hold-off counter
-is zero, no swap is seen in that cycle and ``i_soft_rst`` is low. The shift
-is on ``o_shift_valid`` in cycle ``τ + 6``. A shift on the port in cycle
+is zero, the hold counter of the soft reset is zero, no swap is seen in that
+cycle and ``i_soft_rst`` is low. The shift is on ``o_shift_valid`` in cycle
+``τ + 6``. A shift on the port in cycle
 ``e`` was therefore computed from the taps on the ports in cycle ``e - 6``,
 which are the active bank after the events of cycle ``e - 8``.
 
 A swap is seen in the cycle after it happens, by a change of
 ``i_active_bank``. ``o_shift_valid`` is the registered decision gated with
-that detection, so a shift presented right after a swap is cancelled. This
-is the only output that is not a register, and the gate is one XOR and one
-AND on registered inputs.
+that detection and with ``i_soft_rst``, so a shift presented right after a
+swap, or in the first cycle of a soft reset, is cancelled. This is the only
+output that is not a register, and the gate is one XOR and one AND on
+registered inputs. A cancelled shift makes no slip and loads no suppression
+counter.
 
 The hold-off counter loads ``HOLDOFF`` when a shift is decided and when a
 swap is seen, and otherwise counts down to zero once per cycle. A second
@@ -442,6 +447,9 @@ Resets
    * - valid bits, gradients in flight, suppression counter
      - cleared
      - cleared
+   * - hold counter
+     - zero
+     - 512, counts valid blocks after the soft reset
    * - guard pipeline and hold-off
      - cleared, hold-off zero
      - cleared, hold-off zero
@@ -453,12 +461,51 @@ Resets
      - kept moving
 
 ``o_upd_valid`` and the shift decision are registers that a soft reset
-clears at the edge that ends each of its cycles. An update or a shift on the
-ports in the first cycle of a soft reset was made before the reset and is
-presented as usual. ``o_upd_valid`` and ``o_shift_valid`` are low from the
-second cycle of a soft reset to the first cycle after it. The first update
-after either reset comes from a block whose delay-line window holds only
-blocks written after the reset.
+clears at the edge that ends each of its cycles. An update on the port in
+the first cycle of a soft reset was made before the reset. It is presented
+as usual, and the tap bank drops it because it sees the soft reset too.
+``o_shift_valid`` is low in every cycle of a soft reset. ``o_upd_valid`` is
+low from the second cycle of a soft reset to the first cycle after it. The
+first update after either reset comes from a block whose delay-line window
+holds only blocks written after the reset.
+
+Hold after a soft reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A soft reset keeps both tap banks but restarts the carrier estimate, the
+phase tracker and the running MSE from their initial values. Adapting
+through that transient, above all in forced decision-directed mode at a
+large step, trains the taps against a carrier and a phase that are still
+moving and can spoil a good bank. The engine therefore makes no tap change
+for the first ``RESET_HOLD = 512`` valid blocks after a soft reset:
+
+* a hold counter loads 512 in every cycle with ``i_soft_rst`` high and
+  counts down by one in every cycle with ``i_valid`` high while it is not
+  zero, and ``i_rst_n`` clears it
+* a block on ``i_zc`` in a cycle where the counter is not zero (the value
+  before that block's own count) is held, so its update is suppressed
+  (see Write suppression)
+* no guard shift is decided in a cycle where the counter is not zero
+
+The gradients, the power estimate, the error phase ``m``, the mode switch and
+the hold-off counter run as usual during the hold, and ``o_valid`` still
+marks every valid gradient. ``FREEZE`` and the hold suppress the write
+independently. ``i_rst_n`` starts no hold, because after it both banks hold
+the centre spike and there are no trained taps to protect.
+
+We chose 512 blocks from the carrier loop. At its reset ``LOOP_SHIFT`` the
+carrier estimate has a time constant of 128 blocks at every lane count, so
+after 512 blocks its distance from the carrier is ``e^-4`` (1.8 %) of the
+step at the reset. At 10 dB CSPR the carrier power is ten times the signal
+power, and the residual is then 25 dB below the signal, under the noise at
+20 dB SNR. At its reset shifts (``KP_SHIFT = 4``, ``KI_SHIFT = 10``) the
+phase tracker has a time constant of about 65 blocks and settles in about
+260, and the running MSE settles in a few of its 64 blocks, so both are
+well inside the hold. The hold does not cover the AGC loop, whose time
+constant is 512 blocks. What is left of its transient after the hold is a
+slow change of the common gain, which the taps follow. Firmware that sets
+larger loop shifts than the reset values must allow for longer settling,
+for example by keeping ``FREEZE`` set for longer after the soft reset.
 
 Stability
 ---------
