@@ -4,7 +4,7 @@ import math
 
 import numpy as np
 
-from model.fixed import floor_shift, leading_one, saturate
+from model.fixed import floor_shift, is_saturated, leading_one, saturate, to_signed
 
 ADC_W = 8
 INT_W = 12
@@ -21,7 +21,7 @@ NCO_MASK = (1 << NCO_W) - 1
 class AgcConfig:
     dark_level: int = 0
     gain_set: int = 0x100
-    loop_shift: int = 8
+    loop_shift: int = 9
     override: int = 0
     freeze: int = 0
 
@@ -34,7 +34,7 @@ class LogConfig:
 @dataclass
 class CarrierConfig:
     level_set: int = 0
-    loop_shift: int = 6
+    loop_shift: int = 7
     override: int = 0
     freeze: int = 0
 
@@ -110,6 +110,9 @@ SIN_T, SIN_Z = sine_tables()
 
 HILBERT_OFFSETS = tuple(range(1, 32, 2))
 HILBERT_CONSTANTS = (415, 138, 83, 59, 46, 37, 32, 27, 24, 21, 19, 17, 16, 15, 14, 13)
+INTERP_CONSTANTS = (601, -101, 12)  # C_0..C_2 on the pair sums x[n-m] + x[n+1+m]
+DECIM_CENTRE = 512
+DECIM_CONSTANTS = (304, -48)  # G_0, G_1 on the pair sums z[2n-(2k+1)] + z[2n+(2k+1)]
 
 
 def radix4_digits(constant):
@@ -166,6 +169,40 @@ def hilbert_output(total):
     return floor_shift(total + (1 << 8), 9) & ((1 << PHASE_W) - 1)
 
 
+def interp_odd(samples, centre_start, lanes):
+    """Odd phase of the 2x interpolator for the block whose lane 0 is
+    ``samples[centre_start]``, rounded but not yet saturated."""
+    n = np.arange(lanes) + centre_start
+    total = np.zeros(lanes, dtype=np.int64)
+    for m, constant in enumerate(INTERP_CONSTANTS):
+        total += constant * (samples[n - m] + samples[n + 1 + m])
+    return floor_shift(total + (1 << 9), 10)
+
+
+def interp_block(samples, centre_start, lanes):
+    """Even output lanes are the input, odd lanes the half-band phase."""
+    result = np.empty(2 * lanes, dtype=np.int64)
+    result[0::2] = samples[np.arange(lanes) + centre_start]
+    result[1::2] = saturate(interp_odd(samples, centre_start, lanes), INT_W)
+    return result
+
+
+def decim_rounded(samples, centre_start, lanes):
+    """2x decimation of one component, rounded but not yet saturated; output
+    lane l is centred on input lane 2l of the block whose lane 0 is
+    ``samples[centre_start]``."""
+    k = 2 * np.arange(lanes) + centre_start
+    total = DECIM_CENTRE * samples[k]
+    for index, constant in enumerate(DECIM_CONSTANTS):
+        offset = 2 * index + 1
+        total = total + constant * (samples[k - offset] + samples[k + offset])
+    return floor_shift(total + (1 << 9), 10)
+
+
+def decim_block(samples, centre_start, lanes):
+    return saturate(decim_rounded(samples, centre_start, lanes), FIELD_W)
+
+
 def exp_samples(log_amp):
     log_amp = np.asarray(log_amp, dtype=np.int64)
     index = floor_shift(log_amp, 5) + 64
@@ -209,10 +246,13 @@ def field_samples(log_amp, phase):
     return in_phase, quadrature
 
 
-def nco_phases(theta, freq, lanes):
+def nco_phases(theta, freq, lanes, extra_bits=0):
+    """Rounded 14-bit phases of the lanes; ``theta`` and ``freq`` are in units
+    of 2^-(32 + extra_bits) turn."""
+    width = NCO_W + extra_bits
     lane = np.arange(lanes, dtype=np.int64)
-    phase = (theta + lane * freq) & NCO_MASK
-    return floor_shift(phase + (1 << 17), 18) & ((1 << 14) - 1)
+    phase = (theta + lane * freq) & ((1 << width) - 1)
+    return floor_shift(phase + (1 << (width - 15)), width - 14) & ((1 << 14) - 1)
 
 
 def rotate(in_phase, quadrature, phase):
@@ -231,6 +271,19 @@ def loop_step(error, shift):
     if shift == 0:
         return error
     return (error + (1 << (shift - 1))) >> shift
+
+
+def mean_reciprocal(lanes):
+    """Constant R and shift Z that turn a block sum over ``lanes`` samples
+    into a mean in units of 2^-16."""
+    order = (lanes - 1).bit_length()
+    factor = (2 ** (16 + order) + lanes) // (2 * lanes)
+    return factor, order - 1
+
+
+def mean_error(error, lanes):
+    factor, shift = mean_reciprocal(lanes)
+    return (error * factor + (1 << (shift - 1))) >> shift
 
 
 # PIPELINE HELPERS
@@ -266,7 +319,8 @@ def _gate_counts(port, keys):
 # UNITS
 class Ingress:
     LATENCY = 4
-    ACC_RESET = 65536
+    ACC_RESET = 1 << 24
+    ACC_MAX = (1 << 28) - 1
 
     def __init__(self, lanes):
         self.lanes = lanes
@@ -276,13 +330,13 @@ class Ingress:
         self.s2 = Port()
         self.s3 = Port(extra={"gain": 0})
         self.s4 = Port(extra={"clip_count": 0, "gain": 0})
-        self.loop = [Port(), Port(), Port()]  # block sum, error, step
+        self.loop = [Port(), Port(), Port(), Port()]  # block sum, error, mean, step
         self.s1_flags = (0, 0, 0)  # raw valid, soft reset and i_rst_n of the slot in S1
         self.prev_accepted = 0
         self.lost = 0
 
     def gain(self):
-        return self.acc >> 8
+        return self.acc >> 16
 
     def step(self, cycle):
         lanes = self.lanes
@@ -291,29 +345,35 @@ class Ingress:
         if not rst_n:
             self.active = AgcConfig()
 
-        # gain accumulator, from the slot in the step stage
-        step_port = self.loop[2]
-        if not rst_n or soft:
+        # gain accumulator, from the slot in the step stage; a soft reset
+        # holds it, and the tag loads the settings in any case
+        step_port = self.loop[3]
+        if rst_n and step_port.apply:
+            pending = cycle.pending.agc
+            self.active.freeze = pending.freeze
+            self.active.override = pending.override
+            self.active.gain_set = pending.gain_set
+        if not rst_n:
             acc_next = self.ACC_RESET
+        elif soft:
+            acc_next = self.acc
         else:
-            if step_port.apply:
-                pending = cycle.pending.agc
-                self.active.freeze = pending.freeze
-                self.active.override = pending.override
-                self.active.gain_set = pending.gain_set
             if self.active.override:
-                acc_next = self.active.gain_set * 256
+                acc_next = self.active.gain_set << 16
             elif self.active.freeze or not step_port.valid:
                 acc_next = self.acc
             else:
-                acc_next = min(max(self.acc + step_port.data, 0), (1 << 20) - 1)
+                acc_next = min(max(self.acc + step_port.data, 0), self.ACC_MAX)
 
-        # step, error and block sum stages
-        error_port = self.loop[1]
-        if error_port.apply and rst_n:
+        # step, mean, error and block sum stages
+        mean_port = self.loop[2]
+        if mean_port.apply and rst_n:
             self.active.loop_shift = cycle.pending.agc.loop_shift
-        step_next = Port(error_port.valid, error_port.apply,
-                         loop_step(error_port.data or 0, self.active.loop_shift))
+        step_next = Port(mean_port.valid, mean_port.apply,
+                         loop_step(mean_port.data or 0, self.active.loop_shift))
+        error_port = self.loop[1]
+        mean_next = Port(error_port.valid, error_port.apply,
+                         mean_error(error_port.data or 0, lanes))
         sum_port = self.loop[0]
         error_next = Port(sum_port.valid, sum_port.apply, IREF * lanes - (sum_port.data or 0))
         block_sum = int(np.sum(self.s4.data)) if self.s4.data is not None else 0
@@ -354,7 +414,8 @@ class Ingress:
                         and bool(self.prev_accepted))
         prev_next = int(bool(self.s1.valid) and bool(rst_n))
 
-        for stage in (s1_next, s2_next, s3_next, s4_next, sum_next, error_next, step_next):
+        for stage in (s1_next, s2_next, s3_next, s4_next, sum_next, error_next, mean_next,
+                      step_next):
             if not good:
                 stage.valid = 0
             if not rst_n:
@@ -362,7 +423,7 @@ class Ingress:
         if not s4_next.valid:
             s4_next.extra["clip_count"] = 0
         self.s1, self.s2, self.s3, self.s4 = s1_next, s2_next, s3_next, s4_next
-        self.loop = [sum_next, error_next, step_next]
+        self.loop = [sum_next, error_next, mean_next, step_next]
         self.acc = acc_next
         self.s1_flags = (cycle.adc_valid, soft, rst_n)
         self.prev_accepted = prev_next
@@ -441,6 +502,70 @@ class Hilbert:
         return Port(valid=out.valid, apply=apply, data=out.data)
 
 
+class HalfBand:
+    """Window of ``back`` blocks before and ``ahead`` blocks after the centre
+    block and four register stages, with the valid rule and tag delay of the
+    Hilbert FIR."""
+
+    def __init__(self, in_lanes, back, ahead):
+        self.in_lanes = in_lanes
+        self.back = back
+        self.ahead = ahead
+        self.latency = ahead + 4
+        width = back + ahead + 1
+        self.window = deque([(None, 0)] * width, maxlen=width)
+        self.delay = Delay(4)
+        self.tags = TagDelay(self.latency)
+        self.saturated = 0  # samples clipped by the output saturation
+
+    def compute(self, blocks, centre_start):
+        raise NotImplementedError
+
+    def step(self, port, cycle):
+        rst_n, soft = cycle.rst_n, cycle.soft_rst
+        good = rst_n and not soft
+        if not good:
+            self.window = deque([(block, 0) for block, _ in self.window],
+                                maxlen=self.window.maxlen)
+        self.window.append((port.data, int(bool(port.valid) and good)))
+        valid = all(flag for _, flag in self.window)
+        data = None
+        if valid:
+            data = self.compute([block for block, _ in self.window],
+                                self.back * self.in_lanes)
+        out = self.delay.step(Port(valid=valid, data=data), rst_n, soft)
+        apply = self.tags.step(port.apply, rst_n)
+        return Port(valid=out.valid, apply=apply, data=out.data)
+
+
+class Interp(HalfBand):
+    def __init__(self, lanes):
+        super().__init__(lanes, -(-2 // lanes), -(-3 // lanes))
+
+    def compute(self, blocks, centre_start):
+        samples = np.concatenate([np.asarray(block, dtype=np.int64) for block in blocks])
+        odd = interp_odd(samples, centre_start, self.in_lanes)
+        self.saturated += int(np.sum(is_saturated(odd, INT_W)))
+        return interp_block(samples, centre_start, self.in_lanes)
+
+
+class Decim(HalfBand):
+    def __init__(self, lanes):
+        reach = -(-3 // (2 * lanes))
+        super().__init__(2 * lanes, reach, reach)
+        self.lanes = lanes
+
+    def compute(self, blocks, centre_start):
+        parts = []
+        for component in (0, 1):
+            samples = np.concatenate([np.asarray(block[component], dtype=np.int64)
+                                      for block in blocks])
+            rounded = decim_rounded(samples, centre_start, self.lanes)
+            self.saturated += int(np.sum(is_saturated(rounded, FIELD_W)))
+            parts.append(saturate(rounded, FIELD_W))
+        return tuple(parts)
+
+
 class Field:
     LATENCY = 5
 
@@ -472,10 +597,10 @@ class Carrier:
         self.active = CarrierConfig()
         self.acc = 0
         self.out = Port(extra={"level": 0})
-        self.loop = [Port(), Port(), Port()]  # sum with level, error, step
+        self.loop = [Port(), Port(), Port(), Port()]  # sum with level, error, mean, step
 
     def level(self):
-        return self.acc >> 8
+        return self.acc >> 16
 
     def step(self, port, cycle):
         rst_n, soft = cycle.rst_n, cycle.soft_rst
@@ -483,29 +608,31 @@ class Carrier:
         if not rst_n:
             self.active = CarrierConfig()
 
-        # level loop
-        step_port = self.loop[2]
+        # level loop; the tag loads the settings during a soft reset too
+        step_port = self.loop[3]
+        if rst_n and step_port.apply:
+            pending = cycle.pending.carrier
+            self.active.freeze = pending.freeze
+            self.active.override = pending.override
+            self.active.level_set = pending.level_set
         if not rst_n or soft:
             acc_next = 0
         else:
-            if step_port.apply:
-                pending = cycle.pending.carrier
-                self.active.freeze = pending.freeze
-                self.active.override = pending.override
-                self.active.level_set = pending.level_set
             if self.active.override:
-                acc_next = self.active.level_set * 256
+                acc_next = self.active.level_set << 16
             elif self.active.freeze or not step_port.valid:
                 acc_next = self.acc
             else:
-                acc_next = min(max(self.acc + step_port.data, -(1 << 17)), (1 << 17) - 1)
+                acc_next = min(max(self.acc + step_port.data, -(1 << 25)), (1 << 25) - 1)
 
-        error_port = self.loop[1]
-        if error_port.apply and rst_n:
+        mean_port = self.loop[2]
+        if mean_port.apply and rst_n:
             self.active.loop_shift = cycle.pending.carrier.loop_shift
-        step_next = Port(valid=error_port.valid, apply=error_port.apply,
-                         data=loop_step(error_port.data, self.active.loop_shift)
-                         if error_port.data is not None else 0)
+        step_next = Port(valid=mean_port.valid, apply=mean_port.apply,
+                         data=loop_step(mean_port.data or 0, self.active.loop_shift))
+        error_port = self.loop[1]
+        mean_next = Port(valid=error_port.valid, apply=error_port.apply,
+                         data=mean_error(error_port.data or 0, self.lanes))
         sum_port = self.loop[0]
         if sum_port.data is not None:
             block_sum, used = sum_port.data
@@ -526,13 +653,13 @@ class Carrier:
                         extra={"level": used})
         sum_next = Port(valid=port.valid, apply=port.apply, data=sum_data)
 
-        for stage in (out_next, sum_next, error_next, step_next):
+        for stage in (out_next, sum_next, error_next, mean_next, step_next):
             if not good:
                 stage.valid = 0
             if not rst_n:
                 stage.apply = 0
         self.out = out_next
-        self.loop = [sum_next, error_next, step_next]
+        self.loop = [sum_next, error_next, mean_next, step_next]
         self.acc = acc_next
         return self.out
 
@@ -540,8 +667,10 @@ class Carrier:
 class Nco:
     LATENCY = 8
 
-    def __init__(self, lanes):
+    def __init__(self, lanes, extra_bits=0):
         self.lanes = lanes
+        self.extra_bits = extra_bits
+        self.mask = (1 << (NCO_W + extra_bits)) - 1
         self.freq = 0
         self.theta = 0
         self.delay = Delay(self.LATENCY)
@@ -552,17 +681,18 @@ class Nco:
         if not rst_n:
             freq = 0
         elif port.apply:
-            freq = cycle.pending.nco.freq & NCO_MASK
+            # F is signed, so a negative offset keeps its sign at the extra bit
+            freq = to_signed(cycle.pending.nco.freq & NCO_MASK, NCO_W) & self.mask
         else:
             freq = previous_freq
         if not rst_n or soft:
             theta = 0
         else:
-            theta = (self.theta + self.lanes * previous_freq) & NCO_MASK
+            theta = (self.theta + self.lanes * previous_freq) & self.mask
         self.freq, self.theta = freq, theta
 
         if port.data is not None:
-            phase = nco_phases(theta, freq, self.lanes)
+            phase = nco_phases(theta, freq, self.lanes, self.extra_bits)
             data = rotate(port.data[0], port.data[1], phase)
         else:
             data = None
@@ -572,7 +702,9 @@ class Nco:
 
 
 class Recon:
-    """Units 1 to 5 chained as in the 2-sps top.
+    """Units 1 to 6 chained as in the top: the 2-sps build, or with
+    ``low_cspr`` the interpolator ahead of the log, units 2 to 5 at ``RLANES``
+    and the decimator after the NCO.
 
     ``step`` takes the inputs of one cycle, which the edge ending that cycle
     samples, and returns what every unit drives in the next cycle. Datapath
@@ -581,28 +713,40 @@ class Recon:
     """
 
     UNITS = ("ingress", "log", "hilbert", "field", "carrier", "nco")
+    LOW_CSPR_UNITS = ("ingress", "interp", "log", "hilbert", "field", "carrier", "nco", "decim")
 
-    def __init__(self, lanes):
+    def __init__(self, lanes, low_cspr=False):
         self.lanes = lanes
+        self.low_cspr = bool(low_cspr)
+        self.rlanes = 2 * lanes if self.low_cspr else lanes
+        rlanes = self.rlanes
+        self.units = self.LOW_CSPR_UNITS if self.low_cspr else self.UNITS
         self.ingress = Ingress(lanes)
-        self.log = Log(lanes)
-        self.hilbert = Hilbert(lanes)
-        self.field = Field(lanes)
-        self.carrier = Carrier(lanes)
-        self.nco = Nco(lanes)
-        self.outputs = {name: Port() for name in self.UNITS}
+        self.interp = Interp(lanes) if self.low_cspr else None
+        self.log = Log(rlanes)
+        self.hilbert = Hilbert(rlanes)
+        self.field = Field(rlanes)
+        self.carrier = Carrier(rlanes)
+        self.nco = Nco(rlanes, extra_bits=1 if self.low_cspr else 0)
+        self.decim = Decim(lanes) if self.low_cspr else None
+        self.outputs = {name: Port() for name in self.units}
         self.pending = ReconConfig()
 
     @property
     def latencies(self):
-        return {
-            "ingress": Ingress.LATENCY,
+        latency = {"ingress": Ingress.LATENCY}
+        if self.low_cspr:
+            latency["interp"] = self.interp.latency
+        latency.update({
             "log": Log.LATENCY,
             "hilbert": self.hilbert.latency,
             "field": Field.LATENCY,
             "carrier": Carrier.LATENCY,
             "nco": Nco.LATENCY,
-        }
+        })
+        if self.low_cspr:
+            latency["decim"] = self.decim.latency
+        return latency
 
     def step(self, cycle):
         """Clock one edge with the inputs of ``cycle``; return the unit
@@ -612,10 +756,16 @@ class Recon:
         current = self.outputs
         new = {}
         new["ingress"] = self.ingress.step(cycle)
-        new["log"] = self.log.step(current["ingress"], cycle)
+        if self.low_cspr:
+            new["interp"] = self.interp.step(current["ingress"], cycle)
+            new["log"] = self.log.step(current["interp"], cycle)
+        else:
+            new["log"] = self.log.step(current["ingress"], cycle)
         new["hilbert"] = self.hilbert.step(current["log"], cycle)
         new["field"] = self.field.step(current["hilbert"], current["log"].data, cycle)
         new["carrier"] = self.carrier.step(current["field"], cycle)
         new["nco"] = self.nco.step(current["carrier"], cycle)
+        if self.low_cspr:
+            new["decim"] = self.decim.step(current["nco"], cycle)
         self.outputs = new
         return new

@@ -42,11 +42,11 @@ CMD_CLEAR_COUNTERS = 4
 STATUS_APPLY_BUSY = 1
 
 SHADOW_RESET = {
-    AGC_CTRL: 0x80,
+    AGC_CTRL: 0x90,
     AGC_GAIN_SET: 0x100,
     DARK_LEVEL: 0,
     LOG_FLOOR: 1,
-    CARRIER_CTRL: 0x60,
+    CARRIER_CTRL: 0x70,
     CARRIER_SET: 0,
     NCO_FREQ: 0,
 }
@@ -59,6 +59,8 @@ SHADOW_MASK = {
     CARRIER_SET: 0x3FF,
     NCO_FREQ: 0xFFFFFFFF,
 }
+
+LOOP_SHIFT_MIN = {AGC_CTRL: 3, CARRIER_CTRL: 2}
 
 
 def merge_bytes(old, data, strobe):
@@ -306,6 +308,9 @@ class ReconEnv:
         address &= 0xFFC
         if address in self.shadows:
             value = merge_bytes(self.shadows[address], data, strobe) & SHADOW_MASK[address]
+            if address in LOOP_SHIFT_MIN and strobe & 0x1:
+                least = LOOP_SHIFT_MIN[address]
+                value = (value & ~0xF0) | max(value >> 4 & 0xF, least) << 4
             if address == LOG_FLOOR and strobe & 0x3:
                 value = min(max(value, 1), 2047)
             self.shadows[address] = value
@@ -422,7 +427,7 @@ async def test_random_traffic(dut):
     await env.start()
     await env.reset()
     link = link_codes(rng, 4000 if SHORT else 6000, length_km=20)
-    word = stimulus.offset_word(link.offset_hz)
+    word = stimulus.offset_word(link.offset_hz, negate=False)
     env.background = env.stream_source(link.codes, 0.95, rng)
     await env.apply(base_settings(word))
     for _ in range(3 if SHORT else 8):
@@ -524,7 +529,7 @@ async def test_nco_word_change(dut):
     await env.start()
     await env.reset()
     link = link_codes(rng, 3000)
-    word = stimulus.offset_word(link.offset_hz)
+    word = stimulus.offset_word(link.offset_hz, negate=False)
     env.background = env.stream_source(link.codes)
     await env.apply(base_settings(word))
     for change in range(4 if SHORT else 8):
@@ -555,7 +560,7 @@ async def test_hard_reset_under_traffic(dut):
     await env.start()
     await env.reset()
     link = link_codes(rng, 3000)
-    word = stimulus.offset_word(link.offset_hz)
+    word = stimulus.offset_word(link.offset_hz, negate=False)
     env.background = env.stream_source(link.codes)
     await env.apply(base_settings(word))
     await env.cycles(40)
@@ -609,7 +614,7 @@ async def test_soft_reset_under_traffic(dut):
     await env.start()
     await env.reset()
     link = link_codes(rng, 3000)
-    word = stimulus.offset_word(link.offset_hz)
+    word = stimulus.offset_word(link.offset_hz, negate=False)
     env.background = env.stream_source(link.codes, 0.97, rng)
     await env.apply(base_settings(word))
     await env.cycles(40)
@@ -644,7 +649,7 @@ async def test_adc_gaps(dut):
     await env.start()
     await env.reset()
     link = link_codes(rng, 3000)
-    word = stimulus.offset_word(link.offset_hz)
+    word = stimulus.offset_word(link.offset_hz, negate=False)
     env.background = env.stream_source(link.codes)
     await env.apply(base_settings(word))
     await env.cycles(30)
@@ -674,7 +679,7 @@ async def test_agc_loop(dut):
     codes = link.codes.copy()
     rails = rng.random(codes.size) < 0.01
     codes[rails] = rng.choice([0, 255], rails.sum())
-    word = stimulus.offset_word(link.offset_hz)
+    word = stimulus.offset_word(link.offset_hz, negate=False)
     env.background = env.stream_source(codes)
     shifts = (0, 1, 3) if LANES <= 28 else (3, 5)
     await env.apply({AGC_CTRL: shifts[0] << 4, NCO_FREQ: word})
@@ -716,7 +721,7 @@ async def test_field_accuracy(dut):
     await env.reset()
     symbols = 12000 if SHORT else 5000
     link = link_codes(rng, symbols, cspr_db=10.0, snr_db=20.0, adc_scale=64.0)
-    word = stimulus.offset_word(link.offset_hz)
+    word = stimulus.offset_word(link.offset_hz, negate=False)
     await env.apply(base_settings(word, gain=0x400))
     await env.wait_not_busy()
     env.keep_records = True
@@ -729,6 +734,8 @@ async def test_field_accuracy(dut):
     report = field_error_report(env, link, word)
     text = json.dumps(report, indent=2)
     dut._log.info("field error:\n" + text)
+    dut._log.info(f"baseband error against the same 63 taps, NCO at the link offset: "
+                  f"{report['baseband_error_vs_same_taps_db']} dB")
     with open(f"field_error_lanes{LANES}.json", "w") as handle:
         handle.write(text + "\n")
     env.finish(minimum=20)
