@@ -112,54 +112,110 @@ Latency
 -------
 
 Latencies are in cycles, from a block at a unit's input to the same block
-at its output.
+at its output. The reconstruction units from the log to the NCO run at
+``RLANES`` lanes, which is ``LANES`` in the 2-sps build and ``2·LANES`` in
+the low-CSPR build. Only the Hilbert FIR latency depends on the lane count.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - 140 lanes
-     - 14 lanes
+     - 2-sps, 140 lanes
+     - 2-sps, 14 lanes
+     - low-CSPR, 140 lanes
+     - low-CSPR, 14 lanes
    * - ingress and AGC (from the ADC port)
      - 4
      - 4
+     - 4
+     - 4
+   * - interpolator, ``ceil(3/LANES) + 4``
+     - none
+     - none
+     - 5
+     - 5
    * - log
      - 5
      - 5
-   * - Hilbert FIR, ``ceil(31/LANES) + 4``
+     - 5
+     - 5
+   * - Hilbert FIR, ``ceil(31/RLANES) + 4``
      - 5
      - 7
+     - 5
+     - 6
    * - field synthesis
+     - 5
+     - 5
      - 5
      - 5
    * - carrier removal
      - 1
      - 1
+     - 1
+     - 1
    * - NCO
      - 8
      - 8
+     - 8
+     - 8
+   * - decimator, ``ceil(3/(2·LANES)) + 4``
+     - none
+     - none
+     - 5
+     - 5
    * - FFE
+     - 7
+     - 7
      - 7
      - 7
    * - phase tracker
      - 4
      - 4
+     - 4
+     - 4
    * - demapper
+     - 4
+     - 4
      - 4
      - 4
    * - output buffer
      - 2
      - 2
+     - 2
+     - 2
    * - ADC port to ``o_tdata``, ``i_tready`` high
      - 45
      - 47
+     - 55
+     - 56
 
-The FFE window reaches into earlier blocks but not into later ones, so it
-adds no centring delay. The apply tag travels with its block from the
-ingress to the demapper output, which it leaves 43 cycles after the register
-unit issues it at 140 lanes and 45 cycles after at 14 lanes. ``APPLY_BUSY``
-is therefore high for 44 cycles at 140 lanes and 46 at 14 lanes, counted as
-in the register notes.
+The totals are sums of the unit latencies above. The FFE window reaches into
+earlier blocks but not into later ones, so it adds no centring delay. The
+apply tag travels with its block from the ingress to the demapper output.
+It leaves the demapper ``T_TAG`` cycles after the register unit issues it,
+where ``T_TAG`` is the latency to ``o_tdata`` less the 2 cycles of the output
+buffer. ``APPLY_BUSY`` is high for ``T_TAG + 1`` cycles, counted as in the
+register notes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``T_TAG``, 140 lanes
+     - ``T_TAG``, 14 lanes
+     - ``APPLY_BUSY``, 140 lanes
+     - ``APPLY_BUSY``, 14 lanes
+   * - 2-sps
+     - 43
+     - 45
+     - 44
+     - 46
+   * - low-CSPR
+     - 53
+     - 54
+     - 54
+     - 55
 
 Gray mapping
 ------------

@@ -203,10 +203,18 @@ into the output buffer:
   ``i_rst_n``, after a soft reset, after a block that was invalid inside the
   pipeline (for example because of a gap), after a dropped block, and on the
   first block equalized after an FFE bank swap.
-* Slip (bit 1) is set on the block at which the tap guard slipped the symbol
-  stream, or, when that block was dropped, on the next block written into the
-  buffer. A slip is therefore never reported on a block older than the slip.
-  A soft reset discards a slip that was not yet attached.
+* Slip (bit 1) is set on the first block that the FFE equalized with the
+  slipped taps. When that block is invalid or dropped, the flag moves to the
+  next block written into the buffer, so a slip is never reported on a block
+  older than the slip. A slip made just before a soft reset is reported on
+  the first block written after the soft reset, which also carries the
+  discontinuity bit. A soft reset discards a flag only when the block slot
+  that carries it reaches the output buffer while the soft reset is
+  asserted. Only a block that had left the FFE before the soft reset began
+  can be affected, because the buffer is 8 cycles behind the FFE output.
+  ``SLIP_COUNT`` and ``IRQ_STATUS.SLIP`` count every slip when the tap guard
+  makes it (``o_slip`` of the LMS engine), also during a soft reset, so a
+  slip whose flag was discarded is still counted.
 
 The buffer holds 8 blocks. A block is dropped when the buffer holds 8 blocks
 at the start of the cycle in which it arrives, also if a beat is accepted in
@@ -239,13 +247,20 @@ Resets
    * - pipeline block-valid bits
      - cleared
      - cleared and held clear
-   * - AGC gain, carrier estimate, NCO phase, phase tracker, running MSE
+   * - AGC gain
+     - 1.0 (``0x100``)
+     - kept, unchanged in every cycle of the soft reset
+   * - carrier estimate, NCO phase, phase tracker, running MSE
      - initial values
      - initial values
    * - LMS engine (mode, gradients in flight, guard hold-off)
      - radius-directed, empty
-     - radius-directed, empty, then no tap update or guard shift for the
-       first 512 valid blocks after the soft reset ends
+     - radius-directed, empty
+   * - LMS hold after a soft reset
+     - none, ``i_rst_n`` also clears a hold that a soft reset in the same
+       cycle would start
+     - no tap update or guard shift for the first 512 blocks that leave the
+       phase tracker valid after the soft reset ends
    * - both tap banks with their window phases, active bank
      - centre spike, ``p = 0``, bank 0
      - kept, no update or guard shift in any cycle of the soft reset, tap
@@ -269,6 +284,12 @@ it carries the discontinuity bit.
 Initial values of the trackers are given in the design notes. Datapath
 registers other than valid bits are not reset, so a simulation from a random
 initial state must give the same output blocks as one from zero.
+
+The AGC gain is kept through a soft reset because it follows the optical
+input level. The hold lasts 512 valid blocks, which is 35,840 symbols at 140
+lanes and 3,584 at 14 lanes, so adaptation after a soft reset starts only
+when the hold ends. The convergence target of 30,000 symbols is counted from
+``i_rst_n``, or from a bank swap made after the hold has ended.
 
 Settings and the apply tag
 --------------------------
@@ -333,6 +354,12 @@ When requests meet on one register or resource the outcome is:
      - stored as 3
    * - ``CARRIER_CTRL.LOOP_SHIFT`` written below 2
      - stored as 2
+   * - ``CPR_CTRL`` written with ``KP_SHIFT`` below 3, or with ``KI_SHIFT``
+       below ``max(KP_SHIFT + 4, 8)``
+     - ``KP_SHIFT`` stored as ``max(KP_SHIFT, 3)``, then ``KI_SHIFT`` as
+       ``max(KI_SHIFT, KP_SHIFT + 4, 8)`` with the stored ``KP_SHIFT``,
+       applied to the word after the byte merge, so a write of byte 0 alone
+       can raise ``KI_SHIFT``
    * - ``LMS_CTRL.STEP_K`` written outside 6 to 16
      - stored clamped to 6 or 16
    * - ``LOG_FLOOR`` written as 0
@@ -400,7 +427,8 @@ reserved.
      - SH
      - 0x90
      - [0] ``FREEZE``, [1] ``OVERRIDE``, [7:4] ``LOOP_SHIFT`` (3 to 15, loop
-       gain ``2^-LOOP_SHIFT`` per block at any lane count)
+       gain at most ``2^-LOOP_SHIFT`` per block at any lane count, divided
+       by the settled gain)
    * - 0x104
      - ``AGC_GAIN_SET``
      - SH
@@ -467,8 +495,8 @@ reserved.
      - ``CPR_CTRL``
      - SH
      - 0x0A04
-     - [3:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``; the loop is stable for
-       ``KP_SHIFT`` of 3 or more
+     - [3:0] ``KP_SHIFT`` (3 to 15), [12:8] ``KI_SHIFT`` (at least 8 and
+       at least ``KP_SHIFT + 4``)
    * - 0x144
      - ``DEMAP_CTRL``
      - SH
@@ -579,8 +607,33 @@ copied into the snapshot, ``SNAP_BUSY`` clears and ``IRQ_STATUS.SNAP_DONE``
 is set. The snapshot is read through ``SNAP_INDEX`` and ``SNAP_DATA`` and
 stays until the next snapshot or ``i_rst_n``.
 
-Not yet built
--------------
+Low-CSPR build
+--------------
 
-The low-CSPR build (``LOW_CSPR = 1``) is specified here but is not part of
-this release. See the README's known-issues list.
+The low-CSPR build (``LOW_CSPR = 1``) has the same ports, widths and register
+map as the 2-sps build, and ``i_adc_data`` still carries ``LANES`` samples
+at 2 samples per symbol. A 2x interpolator after the AGC raises the field
+reconstruction (log, Hilbert FIR, field synthesis, carrier removal and NCO)
+to ``RLANES = 2·LANES`` samples per block, and a 2x decimator brings the
+baseband field back to ``LANES`` samples before the FFE. The FFE, LMS
+engine, phase tracker, demapper and output buffer are those of the 2-sps
+build. The differences seen at the ports and registers are:
+
+* ``BUILD`` reads ``LOW_CSPR = 1``, and ``BUILD.LANES`` is the ADC lane count
+  ``LANES``, not ``RLANES``.
+* ``LOG_FLOOR`` is compared with the interpolated intensity, and
+  ``FLOOR_COUNT`` counts every clamped reconstruction sample, up to
+  ``RLANES`` per block, interpolated samples included. ``CLIP_COUNT`` and the
+  AGC still work on the ``LANES`` ADC samples.
+* ``NCO_FREQ`` keeps its meaning, turns per ADC sample times ``2^32``, so one
+  word gives the same frequency offset in both builds. Each reconstruction
+  lane steps the phase by half of it.
+* The interpolator and the decimator each reach one block before and one
+  after the block they compute, so more blocks around a reset or a gap are
+  dropped inside the pipeline. The rule of ADC input holds unchanged.
+* The latency and the time ``APPLY_BUSY`` stays set are longer by the
+  interpolator and the decimator. Both figures are in the design notes,
+  section Latency.
+
+The loop gains of ``AGC_CTRL`` and ``CARRIER_CTRL`` are normalized per
+sample and are the same in both builds.

@@ -133,9 +133,13 @@ module bqk_agc
 
   assign acc_sum = NEXT_W'($signed({1'b0, acc_r})) + NEXT_W'(step_r);
 
+  // A soft reset keeps the gain, which describes the optical input level.
+  // Restarting at 1.0 would leave the field low long after the LMS hold ends.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_soft_rst) begin
+    if (!i_rst_n) begin
       acc_r <= ACC_INIT;
+    end else if (i_soft_rst) begin
+      acc_r <= acc_r;
     end else if (override_r) begin
       acc_r <= {gain_set_r, MEAN_FRAC'(0)};
     end else if (valid_step_r && !freeze_r) begin
@@ -174,8 +178,8 @@ module bqk_agc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) i_soft_rst |=> acc_r == ACC_INIT)
-  else $error("gain not restored by soft reset");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_soft_rst |=> $stable(acc_r))
+  else $error("gain moved during a soft reset");
 
   assert property (@(posedge i_clk) !i_rst_n |=> acc_r == ACC_INIT && !valid_step_r)
   else $error("gain loop not reset");

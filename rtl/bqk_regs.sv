@@ -116,6 +116,9 @@ module bqk_regs
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_MIN = HOLDOFF_W'(D_LMS);
   localparam logic [3:0] AGC_SHIFT_MIN = 4'd3;  // smallest stable gain loop shift
   localparam logic [3:0] CARRIER_SHIFT_MIN = 4'd2;  // smallest stable carrier loop shift
+  localparam logic [3:0] KP_SHIFT_MIN = 4'd3;  // smallest stable phase loop shifts
+  localparam logic [4:0] KI_SHIFT_MIN = 5'd8;
+  localparam logic [4:0] KI_SHIFT_ABOVE_KP = 5'd4;
 
   // RESET VALUES
   localparam cfg_t CFG_RESET = '{
@@ -207,6 +210,8 @@ module bqk_regs
   logic [APB_DATA_W-1:0] image_tap_index;
   logic [APB_DATA_W-1:0] image_status;
   logic [APB_DATA_W-1:0] write_data;
+  logic [           3:0] kp_shift_clamped;
+  logic [           4:0] ki_shift_floor;
 
   logic cmd_write;
   logic apply_request;
@@ -368,6 +373,8 @@ module bqk_regs
   always_comb begin
     shadow_nxt = shadow_r;
     write_data = '0;
+    kp_shift_clamped = '0;
+    ki_shift_floor = '0;
 
     if (write_ok) begin
       unique case (word_addr)
@@ -458,8 +465,17 @@ module bqk_regs
         end
         ADDR_CPR_CTRL: begin
           write_data = merge_bytes(image_cpr_ctrl, i_pwdata, i_pstrb);
-          shadow_nxt.cpr.kp_shift = write_data[3:0];
-          shadow_nxt.cpr.ki_shift = write_data[12:8];
+          kp_shift_clamped = (write_data[3:0] < KP_SHIFT_MIN) ? KP_SHIFT_MIN : write_data[3:0];
+          ki_shift_floor = 5'(kp_shift_clamped) + KI_SHIFT_ABOVE_KP;
+          if (ki_shift_floor < KI_SHIFT_MIN) begin
+            ki_shift_floor = KI_SHIFT_MIN;
+          end
+          shadow_nxt.cpr.kp_shift = kp_shift_clamped;
+          if (write_data[12:8] < ki_shift_floor) begin
+            shadow_nxt.cpr.ki_shift = ki_shift_floor;
+          end else begin
+            shadow_nxt.cpr.ki_shift = write_data[12:8];
+          end
         end
         ADDR_DEMAP_CTRL: begin
           write_data = merge_bytes(image_demap_ctrl, i_pwdata, i_pstrb);
@@ -673,6 +689,10 @@ module bqk_regs
   assert property (shadow_r.agc.loop_shift >= AGC_SHIFT_MIN &&
                    shadow_r.carrier.loop_shift >= CARRIER_SHIFT_MIN)
   else $error("bqk_regs: LOOP_SHIFT below its minimum");
+
+  assert property (shadow_r.cpr.kp_shift >= KP_SHIFT_MIN && shadow_r.cpr.ki_shift >= KI_SHIFT_MIN &&
+                   shadow_r.cpr.ki_shift >= 5'(shadow_r.cpr.kp_shift) + KI_SHIFT_ABOVE_KP)
+  else $error("bqk_regs: CPR_CTRL outside the stable region");
 
   // Interrupt output follows status and enable
   assert property (o_irq == |(irq_status_r & irq_enable_r))

@@ -110,7 +110,7 @@
 #define BQK_IRQ_APPLY_IGNORED_MASK    0x00000040u
 #define BQK_IRQ_ALL_MASK              0x0000007Fu
 
-/* AGC_CTRL and CARRIER_CTRL share one layout, loop gain 2^-LOOP_SHIFT per block */
+/* AGC_CTRL and CARRIER_CTRL share one layout */
 #define BQK_LOOP_FREEZE_SHIFT         0u
 #define BQK_LOOP_FREEZE_MASK          0x00000001u
 #define BQK_LOOP_OVERRIDE_SHIFT       1u
@@ -179,6 +179,9 @@
 #define BQK_CPR_CTRL_KP_SHIFT_MASK    0x0000000Fu
 #define BQK_CPR_CTRL_KI_SHIFT_SHIFT   8u
 #define BQK_CPR_CTRL_KI_SHIFT_MASK    0x00001F00u
+#define BQK_CPR_KP_SHIFT_MIN          3u  /* smaller writes are stored as 3 */
+#define BQK_CPR_KI_SHIFT_MIN          8u  /* KI_SHIFT is raised to the larger */
+#define BQK_CPR_KI_ABOVE_KP           4u  /* of 8 and KP_SHIFT + 4 */
 
 /* DEMAP_CTRL */
 #define BQK_DEMAP_CTRL_QAM64_SHIFT    0u

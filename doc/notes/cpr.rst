@@ -204,10 +204,33 @@ slot, so the loop delay is ``L = 12`` blocks at every lane count. The
 adder tree is padded to the depth of 140 lanes to keep ``L`` constant, and
 lane counts above 256 add one block for every two further tree levels.
 
-With ``L = 12`` a first-order loop is stable for a proportional gain below
-about ``2·sin(π/50) = 0.126`` per block. ``KP_SHIFT = 4`` gives 0.031 in
-decision-directed 16-QAM, so ``KP_SHIFT`` must be 3 or more. ``KI_SHIFT =
-10`` gives a damping factor of about 0.7 with ``KP_SHIFT = 4``.
+With ``Kp = 2^-KP_SHIFT``, ``Ki = 2^-KI_SHIFT`` and the detector gain
+``G`` above, the small-signal phase error has the characteristic polynomial
+
+``z^11·(z - 1)^2 + G·(Kp·(z - 1) + Ki)``
+
+and the loop is stable when every root lies inside the unit circle. As for
+the AGC and carrier loops, the update from slot ``n - 12`` acts as a pure
+delay of ``D = L - 1 = 11`` blocks. Without the integral path a first-order
+loop is stable for ``G·Kp < 2·sin(π / (2(2D+1)))``, which is 0.136 for
+``D = 11``. ``KP_SHIFT = 2`` gives 0.150 at ``G = 0.60`` (radius directed,
+64-QAM), so ``KP_SHIFT`` must be 3 or more.
+
+The integral path adds phase lag and narrows the region further. We computed
+the roots with ``numpy.roots`` for every ``KP_SHIFT`` from 0 to 15 and
+``KI_SHIFT`` from 0 to 31 at the four values of ``G``. The loop is stable at
+all four exactly when
+
+* ``KP_SHIFT >= 3`` and
+* ``KI_SHIFT >= max(KP_SHIFT + 4, 8)``.
+
+For example ``KP_SHIFT = 4`` with ``KI_SHIFT <= 7`` has a pole radius of
+1.010 at ``G = 0.49``, and ``KP_SHIFT = 6`` with ``KI_SHIFT = 9`` has 1.002.
+At the boundary the loop is lightly damped (pole radius 0.997 for
+``KP_SHIFT = 4``, ``KI_SHIFT = 8``). The register unit clamps ``CPR_CTRL``
+to this region (see the Registers notes, section Write clamps). The reset
+values ``KP_SHIFT = 4`` and ``KI_SHIFT = 10`` have a pole radius of 0.981 at
+``G = 0.49`` and give a damping factor of about 0.7.
 
 Resets and mode switches
 ------------------------

@@ -113,8 +113,10 @@ Gain loop
 
 The loop keeps an unsigned 28-bit accumulator ``acc`` in units of 2^-24 of
 gain. The gain in use is ``g = floor(acc / 2^16)``, so the low 16 bits are
-extra fraction. After ``i_rst_n`` and during every cycle of a soft reset,
-``acc = 2^24`` (gain 1.0, ``0x100``).
+extra fraction. ``i_rst_n`` sets ``acc = 2^24`` (gain 1.0, ``0x100``). A soft
+reset keeps ``acc``, because the gain describes the optical input level and
+not the state of the pipeline. The first blocks after a soft reset are
+therefore scaled with the gain that was settled before it.
 
 We normalize the block error to a mean per sample before the shift, so the
 loop gain of a given ``loop_shift`` does not depend on the lane count. The
@@ -138,7 +140,9 @@ For a block slot ``m`` that reaches S4 the loop computes:
    * ``freeze`` or slot not valid: ``acc`` holds,
    * otherwise ``acc = min(max(acc + step, 0), 2^28 - 1)``.
 
-A soft reset wins over every update and holds ``acc = 2^24``.
+``acc`` does not change at an edge where ``i_soft_rst`` is high, and this
+wins over ``override``, so a slot that was in the step stage when the soft
+reset began makes no update. ``i_rst_n`` wins over both.
 
 The loop delay is 7 block slots. The gain used for slot ``n`` is ``floor(acc
 / 2^16)`` after the updates ``U(m)`` for every ``m <= n-7``. In cycles, the
@@ -272,9 +276,10 @@ which holds at every lane count. The pole radius is the largest root of
 
 ``LOOP_SHIFT`` values 0 to 2 are unstable and are stored as 3 (see the
 Registers notes, section Write clamps). The reset value 9 gives a time
-constant of 512 blocks at every lane count. We chose it to keep the settling
-of a 140-lane link close to the 470 blocks of a loop on the raw block sum at
-shift 8.
+constant of about 512 blocks at ``g = 1`` and ``512·g`` blocks at a settled
+gain ``g``, at every lane count (2,048 blocks at ``g = 4``). We chose it to
+keep the settling of a 140-lane link close to the 470 blocks of a loop on
+the raw block sum at shift 8.
 
 Below the loop's resolution the gain holds. A step is nonzero once the mean
 error exceeds ``2^(sh-17)`` intensity LSB, which is 0.004 LSB at the reset

@@ -333,14 +333,17 @@ The update of block ``u`` is on the port in cycle ``u + 17`` with
   ``u + 16``
 * a guard shift decision made in cycle ``u + 16`` leaves in cycle
   ``u + 17``, whether the shift is on ``o_shift_valid`` in that cycle or is
-  cancelled there by a swap
+  cancelled there by a swap or by a soft reset
 * the block is held after a soft reset, that is the hold counter was not
   zero in cycle ``u + 11`` (see Hold after a soft reset)
 
-In the last case ``o_upd_valid`` is low in cycle ``u + 17``, the same cycle
-as the shift or the cancelled shift, so ``o_upd_valid`` and
-``o_shift_valid`` are never high together. A swap in cycle ``u + 17``
-discards the update inside the tap bank. ``o_upd_bank`` is the active bank
+When a shift decision made in cycle ``u + 16`` suppresses the update,
+``o_upd_valid`` is low in cycle ``u + 17``, the same cycle as the shift or
+the cancelled shift, so ``o_upd_valid`` and ``o_shift_valid`` are never high
+together. The suppression is registered in cycle ``u + 16``, so a soft reset
+that starts in cycle ``u + 17`` and cancels the shift leaves ``o_upd_valid``
+low in that cycle as well. A swap in cycle ``u + 17`` discards the update
+inside the tap bank. ``o_upd_bank`` is the active bank
 after the events of cycle ``u``, the bank that equalized block ``u``, so the
 tap bank drops every update computed before a swap. Together, an update is
 written only when no swap or shift happened in cycles ``u + 1`` to
@@ -481,7 +484,10 @@ for the first ``RESET_HOLD = 512`` valid blocks after a soft reset:
 
 * a hold counter loads 512 in every cycle with ``i_soft_rst`` high and
   counts down by one in every cycle with ``i_valid`` high while it is not
-  zero, and ``i_rst_n`` clears it
+  zero, so the 512 blocks are counted at the phase tracker output, the
+  unit's own ``i_valid``
+* ``i_rst_n`` clears the counter, also in a cycle where ``i_soft_rst`` is
+  high, so ``i_rst_n`` wins over a soft reset and starts no hold
 * a block on ``i_zc`` in a cycle where the counter is not zero (the value
   before that block's own count) is held, so its update is suppressed
   (see Write suppression)
@@ -499,13 +505,28 @@ after 512 blocks its distance from the carrier is ``e^-4`` (1.8 %) of the
 step at the reset. At 10 dB CSPR the carrier power is ten times the signal
 power, and the residual is then 25 dB below the signal, under the noise at
 20 dB SNR. At its reset shifts (``KP_SHIFT = 4``, ``KI_SHIFT = 10``) the
-phase tracker has a time constant of about 65 blocks and settles in about
-260, and the running MSE settles in a few of its 64 blocks, so both are
-well inside the hold. The hold does not cover the AGC loop, whose time
-constant is 512 blocks. What is left of its transient after the hold is a
-slow change of the common gain, which the taps follow. Firmware that sets
-larger loop shifts than the reset values must allow for longer settling,
-for example by keeping ``FREEZE`` set for longer after the soft reset.
+phase tracker has a time constant of 34 to 62 blocks over the four detector
+gains (pole radius 0.971 to 0.984, see the Phase tracker notes, section
+Loop delay) and settles in at most about 250, and the running MSE settles
+in a few of its 64 blocks, so both are well inside the hold.
+
+The hold could not cover a restart of the AGC loop. Its time constant is
+about ``2^LOOP_SHIFT·g`` blocks at a settled gain ``g`` (see the Ingress and AGC
+notes, section Loop gain and stability), which at the reset shift is 2,048
+blocks for ``g = 4``. A gain restarted at 1.0 would leave the field 3.8 dB
+low when the hold ends. The radius-directed phase detector then finds
+almost no corner-ring symbols, and forced decision-directed adaptation
+pulls good taps towards a false equilibrium. A soft reset therefore keeps
+the AGC gain, and only ``i_rst_n`` restarts it. Firmware that sets larger
+carrier or phase loop shifts than the reset values must allow for longer
+settling, for example by keeping ``FREEZE`` set for longer after the soft
+reset.
+
+At 140 lanes the hold alone lasts 35,840 symbols (3,584 at 14 lanes), more
+than the 30,000-symbol convergence window of the requirements. Adaptation
+after a soft reset starts only when the hold ends. The convergence figure
+in Stability is therefore counted from ``i_rst_n``, or from a bank swap
+made after the hold has ended, and not from a soft reset.
 
 Stability
 ---------

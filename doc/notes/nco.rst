@@ -15,9 +15,10 @@ negative ``F``, because it adds half a turn to every odd lane.
 The unit keeps one block phase ``θ``. Lane ``r`` of a block uses ``θ +
 r·F``, where every ``r·F`` is a constant shift-and-add of ``F``, and ``θ``
 advances by ``LANES·F`` in every block slot, with ``LANES`` the unit's own
-lane count (``RLANES`` in the top). In turns that is ``LANES·F·2^-32`` per
-block in both builds. The rotation by ``e^(-j2π·phase)`` uses three real
-multiplies per lane.
+lane count (``RLANES`` in the top). In turns that is ``LANES·F·2^-W``, which
+is ``L_ADC·F·2^-32`` per block in both builds, with ``L_ADC = LANES/2^X``
+the ADC lane count of the top. The rotation by ``e^(-j2π·phase)`` uses three
+real multiplies per lane.
 
 Ports
 -----
@@ -83,9 +84,12 @@ cycle ``t``:
 * Lane ``r`` uses ``φ_r = θ(t) + r·F(t)`` and the rounded phase ``p_r =
   floor((φ_r + 2^(W-15)) / 2^(W-14)) mod 2^14``.
 
-In the low-CSPR build ``θ`` is the same angle as the 2-sps ``θ`` of the
-same block, one bit wider, so lane ``r = 2l`` lands exactly on the phase of
-ADC sample ``l`` and lane ``2l + 1`` exactly halfway to the next one.
+In the low-CSPR build lane ``r = 2l`` is ``l·F·2^-32`` turns from ``θ``,
+the phase step of ``l`` ADC samples, and lane ``2l + 1`` lies exactly
+halfway to the next one. ``θ`` itself is not the angle that the 2-sps
+build would use for the same block, because ``θ`` restarts at a soft reset
+and the block reaches the NCO at a different latency after it in the two
+builds.
 
 ``θ`` advances in every slot, valid or not, so the phase follows time through
 a gap. A new ``F`` applies to every lane of the tagged slot, and the phase

@@ -229,7 +229,8 @@ Each SH register is a shadow that a write changes at once. On a write to
 ``APPLY_BUSY`` clears at the edge that ends the cycle with ``i_apply_done``
 high. Let ``T_TAG`` be the number of cycles from ``o_apply`` high to
 ``i_apply_done`` high. It is the sum of the unit latencies from the ingress
-input to the demapper output:
+input to the demapper output, with the reconstruction units at ``RLANES``
+lanes:
 
 .. list-table::
    :header-rows: 1
@@ -238,16 +239,20 @@ input to the demapper output:
      - Latency (cycles)
    * - ingress
      - 4
+   * - interpolator (low-CSPR build only)
+     - ``ceil(3/LANES) + 4``
    * - log
      - 5
    * - Hilbert
-     - ``ceil(31/LANES) + 4``
+     - ``ceil(31/RLANES) + 4``
    * - field
      - 5
    * - carrier
      - 1
    * - NCO
      - 8
+   * - decimator (low-CSPR build only)
+     - ``ceil(3/(2·LANES)) + 4``
    * - FFE
      - 7
    * - phase tracker
@@ -255,7 +260,8 @@ input to the demapper output:
    * - demapper
      - 4
 
-``T_TAG`` is therefore 43 cycles at 140 lanes and 45 at 14 lanes.
+``T_TAG`` is therefore 43 cycles at 140 lanes and 45 at 14 lanes in the
+2-sps build, and 53 at 140 lanes and 54 at 14 lanes in the low-CSPR build.
 ``APPLY_BUSY`` is high for ``T_TAG + 1`` cycles, from cycle ``A+1`` to
 cycle ``A+1+T_TAG``, and a read in cycle ``A+T_TAG+2`` or later sees it
 clear.
@@ -283,6 +289,12 @@ Write clamps
    * - ``CARRIER_CTRL.LOOP_SHIFT``
      - ``v < 2``
      - 2
+   * - ``CPR_CTRL.KP_SHIFT``
+     - ``v < 3``
+     - 3
+   * - ``CPR_CTRL.KI_SHIFT``
+     - ``v < max(KP_SHIFT + 4, 8)``, with the stored ``KP_SHIFT``
+     - ``max(KP_SHIFT + 4, 8)``
    * - ``LMS_CTRL.STEP_K``
      - ``v < 6`` or ``v > 16``
      - 6 or 16
@@ -302,7 +314,15 @@ Write clamps
 The stored value is what a read returns and what an APPLY copies. The loop
 shift limits are the smallest values at which the gain and carrier loops are
 stable with their loop delays of 7 and 5 blocks (see the Ingress and AGC and
-the Carrier removal notes, section Loop gain and stability). We clamp
+the Carrier removal notes, section Loop gain and stability). The
+``CPR_CTRL`` limits keep the phase tracker inside its stable region at a
+loop delay of 12 blocks (see the Phase tracker notes, section Loop delay).
+Both ``CPR_CTRL`` clamps act on every write to ``CPR_CTRL``, on the word
+after the byte merge, and the ``KI_SHIFT`` limit uses the ``KP_SHIFT`` after
+its own clamp. A write of byte 0 alone can therefore raise ``KI_SHIFT``,
+which is the one exception to the rule that a field is clamped only when a
+byte that holds it is written. The reset value ``0x0A04`` (``KP_SHIFT = 4``,
+``KI_SHIFT = 10``) is inside the region. We clamp
 ``LOG_FLOOR`` at 2047 as well, because the log unit compares it with a
 signed 12-bit intensity and a larger code would act as a negative floor.
 

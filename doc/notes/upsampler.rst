@@ -331,10 +331,12 @@ is asserted in that cycle. With ``c`` the input cycle of block ``t`` and
    o_valid(c + LAT) = AND over k in [c - BACK, c + AHEAD] of i_valid(k)
                       AND over k in [c - BACK, c + LAT - 1] of (i_rst_n(k) and not i_soft_rst(k))
 
-After either reset, or after a gap in ``i_valid``, the first ``BACK +
-AHEAD`` good blocks are therefore dropped, and every block that is emitted
-has the same latency. The data outputs are unspecified in a cycle where
-``o_valid`` is low.
+A reset therefore drops every block still inside the unit and the blocks
+of the first ``BACK`` slots after its last cycle. A slot with ``i_valid``
+low drops the blocks of the ``AHEAD`` slots before it and of the ``BACK``
+slots after it, so a gap costs ``AHEAD`` good blocks before it and ``BACK``
+after it. Every block that is emitted has the same latency. The data
+outputs are unspecified in a cycle where ``o_valid`` is low.
 
 The apply tag is delayed by exactly ``LAT`` cycles, ``o_apply(c + LAT) =
 i_apply(c)``, whatever ``i_valid`` is. It is cleared only by ``i_rst_n``,
