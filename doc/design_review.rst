@@ -3,7 +3,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. A second reading of the
-plan against the requirements added DR-13 to DR-17. Each row gives the
+plan against the requirements added DR-13 to DR-17. Reading the landed
+design, its tests and its known issues added DR-18 to DR-20, and a review of
+the low-CSPR extension and the loop changes, worked case by case through the
+changed specification by a reviewer who had no part in them, added DR-21 to
+DR-25. Each row gives the
 failing case, its severity, the fix or the reason for none, and the test or
 run that covers it.
 
@@ -165,3 +169,74 @@ run that covers it.
        discontinuity flag, and a drop carries it to the next block written.
      - ``review_14`` discontinuity after swaps and across a stall with
        drops, and ``equalizer`` swaps against the model.
+   * - DR-18
+     - The AGC and carrier loops compared a block sum with the lane count
+       times the target, so their gain per block grew with the lane count.
+       At 140 lanes a ``LOOP_SHIFT`` of 0 drove the AGC gain to its limit.
+     - high
+     - Each loop error is normalized to a per-sample mean by a constant
+       reciprocal of the lane count it sums over (``RLANES`` for the
+       carrier). Shifts that are unstable with the loop delay are clamped
+       at the register (AGC below 3, carrier below 2).
+     - ``loops_140`` and ``loops_lowcspr_140``, smallest and largest shift
+       after a 3 dB step, bit for bit against the model; ``recon`` and
+       ``regs`` suites.
+   * - DR-19
+     - In the low-CSPR build the NCO advanced ``RLANES·F`` per block with a
+       lane step of ``F``, so ``NCO_FREQ`` meant twice the offset it means
+       in the 2-sps build.
+     - high
+     - At ``RLANES`` the lane step is ``F/2``, kept exact by one more
+       fraction bit, and ``F`` is signed and sign-extended.
+     - ``lowcspr_14`` and ``lowcspr_140`` NCO word changes, including
+       negative words, bit for bit against the model.
+   * - DR-20
+     - An LMS update or guard shift presented in the first soft-reset cycle
+       was still applied, and forced decision-directed adaptation at k = 6
+       across a soft reset took good taps from -11.5 dB to -7.8 dB MSE while
+       the carrier estimate restarted from zero.
+     - high
+     - The tap bank refuses updates and shifts during a soft reset, and the
+       LMS makes no tap change for 512 valid blocks after it.
+     - ``review_14`` adaptation across a soft reset, within 1 dB of the MSE
+       before it, and the hold bit for bit in ``ffe_lms`` and ``review``.
+   * - DR-21
+     - A soft reset restarted the AGC at unity gain. With a settled gain of
+       4 the AGC needs about 2,000 blocks, so after the 512-block hold the
+       field is still 3.8 dB low and forced decision-directed adaptation
+       pulls good taps toward a false equilibrium.
+     - medium
+     - The AGC gain is kept through a soft reset, because it describes the
+       optical input level. ``i_rst_n`` still resets it.
+     - ``recon`` and ``lowcspr`` soft reset under traffic, bit for bit
+       against the model.
+   * - DR-22
+     - ``CPR_CTRL`` accepted any ``KI_SHIFT``. With the phase loop delay of
+       12 blocks, ``KP_SHIFT`` 4 with ``KI_SHIFT`` 7 or less is unstable.
+     - medium
+     - Writes are clamped to ``KP_SHIFT`` of at least 3 and ``KI_SHIFT`` of
+       at least the larger of 8 and ``KP_SHIFT + 4``, the region where the
+       roots of the loop stay inside the unit circle.
+     - ``regs_14`` and ``regs_140`` write and readback against the model.
+       The region rests on the small-signal loop and was not simulated.
+   * - DR-23
+     - At 140 lanes the 512-block hold after a soft reset is 35,840
+       symbols, longer than the 30,000-symbol convergence window.
+     - medium
+     - None. The convergence figure holds from ``i_rst_n`` or from a bank
+       swap after the hold, as the LMS notes state.
+     - Not tested. Listed in the README's known issues.
+   * - DR-24
+     - The apply-tag count, ``APPLY_BUSY`` time and ADC-to-LLR latency were
+       given for the 2-sps build only.
+     - medium
+     - The design notes give both builds.
+     - ``lowcspr_14`` and ``lowcspr_140`` latency and ``APPLY_BUSY`` checks.
+   * - DR-25
+     - A slip decided just before a soft reset is carried by the FFE to the
+       first block after it, which the interface said was discarded.
+     - low
+     - The interface now states what the design does. A slip whose block
+       is already past the FFE when the soft reset starts is still counted
+       but loses its flag.
+     - Not tested. Listed in the README's known issues.
