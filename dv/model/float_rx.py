@@ -73,3 +73,104 @@ def error_db(measured, reference, signal=None):
     error = np.mean(np.abs(measured - reference) ** 2)
     power = np.mean(np.abs(signal) ** 2)
     return 10 * np.log10(error / power)
+
+
+# IDEAL RESAMPLING
+def ideal_interpolate(signal, factor=2):
+    """Band-limited interpolation of a periodic sequence by zero-padding its
+    spectrum; sample factor*n of the result is sample n of the input."""
+    signal = np.asarray(signal)
+    count = signal.size
+    spectrum = np.fft.fft(signal)
+    padded = np.zeros(count * factor, dtype=complex)
+    half = count // 2
+    padded[:half] = spectrum[:half]
+    padded[-half:] = spectrum[-half:]
+    if count % 2 == 0:
+        padded[half] = spectrum[half] / 2
+        padded[-half] = spectrum[half] / 2
+    else:
+        padded[half] = spectrum[half]
+    result = np.fft.ifft(padded) * factor
+    return result.real if np.isrealobj(signal) else result
+
+
+def ideal_decimate(signal, factor=2):
+    """Keep the band below the new Nyquist frequency, then every factor-th
+    sample, starting with the first."""
+    signal = np.asarray(signal)
+    spectrum = np.fft.fft(signal)
+    frequency = np.fft.fftfreq(signal.size)
+    spectrum[np.abs(frequency) >= 0.5 / factor] = 0
+    filtered = np.fft.ifft(spectrum)
+    if np.isrealobj(signal):
+        filtered = filtered.real
+    return filtered[::factor]
+
+
+# HALF-BAND FILTERS
+def halfband(taps, passband):
+    """Half-band lowpass of ``taps`` taps (4j + 3) with a passband gain of one.
+
+    The centre tap is one half and the odd offsets m = +-1, +-3, ... are a
+    least-squares fit of a flat passband over [0, passband] cycles per
+    sample. The response is then one minus its mirror about a quarter of the
+    sample rate, so the stopband starts at 0.5 - passband.
+    """
+    if taps % 4 != 3:
+        raise ValueError("a half-band filter has 4j + 3 taps")
+    offsets = np.arange(1, taps // 2 + 1, 2)
+    frequency = np.linspace(0.0, passband, 4000)
+    basis = 2.0 * np.cos(2.0 * np.pi * np.outer(frequency, offsets))
+    weights, *_ = np.linalg.lstsq(basis, np.full(frequency.size, 0.5), rcond=None)
+    response = np.zeros(taps)
+    response[taps // 2] = 0.5
+    response[taps // 2 + offsets] = weights
+    response[taps // 2 - offsets] = weights
+    return response
+
+
+def polyphase_interpolate(signal, response):
+    """2x interpolation with a half-band filter of gain two, circular and
+    centred, so even output samples are the input samples."""
+    signal = np.asarray(signal, dtype=float)
+    stuffed = np.zeros(2 * signal.size)
+    stuffed[::2] = signal
+    return circular_filter(stuffed, 2 * response)
+
+
+def halfband_decimate(signal, response):
+    """2x decimation after a circular, centred half-band filter, keeping the
+    even samples."""
+    return circular_filter(np.asarray(signal), response)[::2]
+
+
+def circular_filter(signal, response):
+    half = (len(response) - 1) // 2
+    padded = np.concatenate([signal[-half:], signal, signal[:half]])
+    return np.convolve(padded, response, mode="valid")
+
+
+def receive_upsampled(intensity, word, interpolator=None, decimator=None, floor=1e-6, fir=None,
+                      carrier=None):
+    """Low-CSPR receiver: 2x interpolation of the intensity, the KK chain at
+    4 samples per symbol, 2x decimation of the baseband.
+
+    ``word`` is the shift in turns per ADC sample times 2^32, as for
+    ``receive``, so the reconstruction rate takes half of it per sample.
+    Without filters, both rate changes are ideal.
+    """
+    intensity = np.asarray(intensity, dtype=float)
+    if interpolator is None:
+        fine = ideal_interpolate(intensity)
+    else:
+        fine = polyphase_interpolate(intensity, interpolator)
+    signed = (int(word) + (1 << 31)) % (1 << 32) - (1 << 31)
+    received = receive(fine, signed / 2, floor, fir, carrier)
+    received["intensity_4sps"] = fine
+    received["baseband_4sps"] = received["baseband"]
+    if decimator is None:
+        received["baseband"] = ideal_decimate(received["baseband"])
+    else:
+        received["baseband"] = halfband_decimate(received["baseband"], decimator)
+    return received

@@ -56,6 +56,7 @@ class LinkConfig:
     adc_scale: float = 64.0  # ADC codes per unit of mean intensity
     dark_level: float = 0.0  # code added by the photodiode dark current
     filter_span: int = 32
+    adc_band_hz: float = None  # anti-alias band edge, default the Nyquist frequency BAUD
 
 
 @dataclass
@@ -109,7 +110,8 @@ def make_link(rng, symbol_count, config=None):
     noisy = detected + noise
     spectrum = np.fft.fft(noisy)
     frequency = np.fft.fftfreq(noisy.size, 1.0 / sample_rate)
-    spectrum[np.abs(frequency) >= BAUD * SAMPLES_PER_SYMBOL / 2] = 0
+    band = BAUD * SAMPLES_PER_SYMBOL / 2 if config.adc_band_hz is None else config.adc_band_hz
+    spectrum[np.abs(frequency) >= band] = 0
     filtered = np.real(np.fft.ifft(spectrum))
     intensity = filtered[::config.oversample]
     field_2sps = optical[::config.oversample]
@@ -122,7 +124,10 @@ def make_link(rng, symbol_count, config=None):
                       carrier=carrier / np.sqrt(mean_intensity),
                       intensity=intensity / mean_intensity, codes=codes,
                       baseband=baseband / np.sqrt(mean_intensity),
-                      offset_hz=offset)
+                      offset_hz=offset,
+                      extra={"fine_rate": sample_rate,
+                             "fine_intensity": noisy / mean_intensity,
+                             "fine_field": optical / np.sqrt(mean_intensity)})
 
 
 def quantize(intensity, scale, dark_level):
@@ -137,9 +142,9 @@ def blocks(codes, lanes):
     return codes[:count * lanes].reshape(count, lanes)
 
 
-def offset_word(offset_hz, negate=True):
+def offset_word(offset_hz, negate=True, samples_per_symbol=SAMPLES_PER_SYMBOL):
     """NCO word in turns per sample times 2^32 for a shift of -offset_hz."""
-    turns = offset_hz / (BAUD * SAMPLES_PER_SYMBOL)
+    turns = offset_hz / (BAUD * samples_per_symbol)
     if negate:
         turns = -turns
     return int(np.round(turns * 2 ** 32)) % (1 << 32)

@@ -226,3 +226,99 @@ def worst_grid_delay(x, reference, length_km, gain, first, count, steps=16):
     shift = 0.5 * (before - after) / curvature if curvature > 0 else 0.0
     best = (grid[low] + shift / steps) % 1.0
     return (best - 0.125) % 0.25, best
+
+
+# LOW-CSPR FLOAT RECEIVER
+# Tap counts are the upsampler's; the weights are our own least-squares
+# half-band designs, so the float receiver does not share the design's
+# constants. The interpolator passband edge came from a sweep of the float
+# SNR at 6 and 10 dB CSPR, which moved less than 0.1 dB from 0.15 to 0.24.
+INTERP_TAPS = 11
+DECIM_TAPS = 7
+INTERP_PASSBAND = 0.2  # cycles per sample at 4 samples per symbol, 22.4 GHz
+DECIM_PASSBAND = 0.1375  # signal band edge at roll-off 0.1, 15.4 GHz
+LOG_FLOOR_RESET = 1 / 256  # LOG_FLOOR reset value over IREF
+
+
+def upsampler_filters():
+    """Float interpolator and decimator with the upsampler's tap counts."""
+    return (float_rx.halfband(INTERP_TAPS, INTERP_PASSBAND),
+            float_rx.halfband(DECIM_TAPS, DECIM_PASSBAND))
+
+
+def band_limit(signal, rate, band):
+    """Zero every spectral line at or above ``band`` Hz."""
+    spectrum = np.fft.fft(signal)
+    spectrum[np.abs(np.fft.fftfreq(signal.size, 1.0 / rate)) >= band] = 0
+    filtered = np.fft.ifft(spectrum)
+    return filtered.real if np.isrealobj(signal) else filtered
+
+
+def ffe_figures(baseband, symbols, first=100, count=20_000):
+    """SNR of the best float T/2 FFE and the decision-directed MSE of its
+    output on the constellation grid, both in dB."""
+    snr, delay, taps = best_float_ffe(baseband, symbols, first, count)
+    z = window_matrix(baseband, first, count, delay) @ taps
+    reference = symbols[first:first + count]
+    gain = np.vdot(reference, z) / np.vdot(reference, reference)
+    return snr, db(np.mean(dd_mse(np.sqrt(10.0) * z / gain)))
+
+
+# REFERENCE-LINK FLOOR
+FLOOR_ROWS = (
+    ("ideal", "detected at 4 sps, band 30.8 GHz, KK at 4 sps"),
+    ("linear", "true field, signal cut at 28 GHz, no KK"),
+    ("adc_band", "ADC band 28 GHz, ideal 2x interpolation, KK at 4 sps"),
+    ("aliased", "no anti-alias cut (band 30.8 GHz) sampled at 2 sps, KK at 2 sps"),
+    ("kk_2sps", "ADC band 28 GHz, KK at 2 sps"),
+    ("codes", "as above from 8-bit ADC codes (2-sps float receiver)"),
+    ("hilbert_63", "as above with the 63-tap least-squares Hilbert FIR"),
+    ("floor_2sps", "as above with the log floor at LOG_FLOOR = 1"),
+    ("upsampled", f"low-CSPR float receiver, codes, {INTERP_TAPS}/{DECIM_TAPS}-tap half-bands"),
+    ("upsampled_63", "as above with the 63-tap least-squares Hilbert FIR"),
+    ("floor_upsampled", "as above with the log floor at LOG_FLOOR = 1"),
+)
+
+
+def floor_figures(seed, symbol_count, cspr_db, snr_db):
+    """Output SNR and decision-directed MSE of the float receivers on one
+    link, by the step that is changed (FLOOR_ROWS), in dB."""
+    config = stimulus.LinkConfig(cspr_db=cspr_db, snr_db=snr_db)
+    link = stimulus.make_link(np.random.default_rng(seed), symbol_count, config)
+    rate = link.extra["fine_rate"]
+    oversample = config.oversample
+    offset = link.offset_hz
+    word = stimulus.offset_word(offset)
+    fir = hilbert_firs()["least-squares 63"]
+    intensity_band = offset + (1 + config.rolloff) * stimulus.BAUD / 2
+    adc_band = stimulus.BAUD * stimulus.SAMPLES_PER_SYMBOL / 2
+    fine_word = stimulus.offset_word(offset, samples_per_symbol=2 * oversample)
+    interpolator, decimator = upsampler_filters()
+    basebands = {}
+
+    # rate and band steps on the float intensity
+    fine = band_limit(link.extra["fine_intensity"], rate, intensity_band)
+    fine = fine / np.mean(fine)
+    fine_baseband = float_rx.receive(fine, fine_word)["baseband"]
+    basebands["ideal"] = float_rx.ideal_decimate(fine_baseband, oversample)
+    signal = band_limit(link.extra["fine_field"] - link.carrier, rate, adc_band)
+    shifted = float_rx.frequency_shift(signal, fine_word)
+    basebands["linear"] = float_rx.ideal_decimate(shifted, oversample)
+    basebands["adc_band"] = float_rx.receive_upsampled(link.intensity, word)["baseband"]
+    aliased = band_limit(link.extra["fine_intensity"], rate, intensity_band)[::oversample]
+    basebands["aliased"] = float_rx.receive(aliased / np.mean(aliased), word)["baseband"]
+    basebands["kk_2sps"] = float_rx.receive(link.intensity, word)["baseband"]
+
+    # receivers on the ADC codes
+    codes = float_intensity(link.codes)
+    basebands["codes"] = float_rx.receive(codes, word)["baseband"]
+    basebands["hilbert_63"] = float_rx.receive(codes, word, fir=fir)["baseband"]
+    basebands["floor_2sps"] = float_rx.receive(codes, word, floor=LOG_FLOOR_RESET,
+                                               fir=fir)["baseband"]
+    basebands["upsampled"] = float_rx.receive_upsampled(codes, word, interpolator,
+                                                        decimator)["baseband"]
+    basebands["upsampled_63"] = float_rx.receive_upsampled(codes, word, interpolator, decimator,
+                                                           fir=fir)["baseband"]
+    basebands["floor_upsampled"] = float_rx.receive_upsampled(
+        codes, word, interpolator, decimator, floor=LOG_FLOOR_RESET, fir=fir)["baseband"]
+    return {name: ffe_figures(baseband, link.symbols) for name, baseband in basebands.items()}

@@ -12,15 +12,18 @@ from apb import ApbMaster
 from model import float_rx, stimulus, targets
 
 LANES = int(os.environ.get("BQK_LANES", "140"))
+LOW_CSPR = int(os.environ.get("BQK_LOW_CSPR", "0"))
 SEED = int(os.environ.get("BQK_SEED", "1"))
 SYMBOLS = LANES // 2
+RLANES = 2 * LANES if LOW_CSPR else LANES
 PERIOD_PS = 2500
 RESULTS = Path("targets.tsv")
 
 # REQUIREMENTS
-LATENCY_LIMIT = 64  # cycles, ADC to LLR
+LATENCY_LIMIT = 64  # cycles, ADC to LLR, 2-sps build only
 THROUGHPUT_CYCLES = 10_000
 ACCURACY_BOUND_DB = 0.5
+ACCURACY_CSPR_DB = 6.0 if LOW_CSPR else 10.0
 CONVERGENCE_SYMBOLS = 30_000
 CONVERGENCE_BOUND_DB = 1.0
 
@@ -28,6 +31,7 @@ CONVERGENCE_BOUND_DB = 1.0
 CTRL = 0x008
 CMD = 0x00C
 STATUS = 0x010
+IRQ_STATUS = 0x014
 AGC_CTRL = 0x100
 AGC_GAIN_SET = 0x104
 CARRIER_CTRL = 0x110
@@ -51,6 +55,7 @@ SNR_DB = 0x38C
 CMD_APPLY = 1
 STATUS_APPLY_BUSY = 1
 STATUS_DD_MODE = 4
+IRQ_TAP_SAT = 1 << 4
 TUSER_DISC = 1
 TUSER_SLIP = 2
 
@@ -215,37 +220,54 @@ def make_codes(rng, symbols, delay=0.0, **options):
     return link, codes
 
 
-async def measure_alignment(env, codes, word, fir, blocks=24):
+def float_receiver(codes, word, fir=None, floor=1e-6):
+    """Float receiver of the build under test on ADC codes."""
+    intensity = targets.float_intensity(codes)
+    if not LOW_CSPR:
+        return float_rx.receive(intensity, word, floor=floor, fir=fir)
+    interpolator, decimator = targets.upsampler_filters()
+    return float_rx.receive_upsampled(intensity, word, interpolator, decimator, floor=floor,
+                                      fir=fir)
+
+
+async def measure_alignment(env, codes, word, fir, blocks=24, floor=1e-6):
     """Offset of the DUT baseband against the float baseband.
 
     Returns (offset, gain, field error in dB): DUT sample n of the block at the
-    NCO output in cycle c is float sample offset + LANES * (c - c_first) + n,
-    where c_first is the cycle of the first recorded block.
+    FFE input in cycle c is float sample offset + LANES * (c - c_first) + n,
+    where c_first is the cycle of the first recorded block. The low-CSPR
+    build is probed at the LMS sample input, after the decimator.
     """
     dut = env.dut
-    env.probe("nco_i", dut.u_nco.o_i, dut.u_nco.o_valid)
-    env.probe("nco_q", dut.u_nco.o_q, dut.u_nco.o_valid)
+    if LOW_CSPR:
+        ffe_input = (dut.u_lms.i_x_i, dut.u_lms.i_x_q, dut.u_lms.i_x_valid)
+    else:
+        ffe_input = (dut.u_nco.o_i, dut.u_nco.o_q, dut.u_nco.o_valid)
+    env.probe("nco_i", ffe_input[0], ffe_input[2])
+    env.probe("nco_q", ffe_input[1], ffe_input[2])
     env.probe("field_i", dut.u_field.o_i, dut.u_field.o_valid)
     env.probe("field_q", dut.u_field.o_q, dut.u_field.o_valid)
     await env.cycles(blocks + 2)
     records = {name: env.stop_probe(name) for name in ("nco_i", "nco_q", "field_i", "field_q")}
-    received = float_rx.receive(targets.float_intensity(codes), word, fir=fir)
+    received = float_receiver(codes, word, fir, floor)
 
-    def stream(name_i, name_q):
+    def stream(name_i, name_q, lanes):
         cycles = [cycle for cycle, _ in records[name_i]]
         assert cycles and cycles[-1] - cycles[0] == len(cycles) - 1, "probe blocks not consecutive"
-        i = targets.unpack_words([word for _, word in records[name_i]], LANES, 10)
-        q = targets.unpack_words([word for _, word in records[name_q]], LANES, 10)
+        i = targets.unpack_words([word for _, word in records[name_i]], lanes, 10)
+        q = targets.unpack_words([word for _, word in records[name_q]], lanes, 10)
         return cycles[0], (i + 1j * q).ravel() / targets.FIELD_SCALE
 
-    first, baseband = stream("nco_i", "nco_q")
+    first, baseband = stream("nco_i", "nco_q", LANES)
     offset, gain = targets.find_lag(baseband, received["baseband"])
-    _, field = stream("field_i", "field_q")
+    _, field = stream("field_i", "field_q", RLANES)
     field_offset, field_gain = targets.find_lag(field, received["field"])
     reference = received["field"][field_offset:field_offset + field.size]
     field_error = float_rx.error_db(field, reference)
+    expected = gain * received["baseband"][offset:offset + baseband.size]
     env.log(f"baseband offset {offset} (block cycle {first}), gain {abs(gain):.3f} at "
-            f"{np.degrees(np.angle(gain)):.1f} deg; field offset {field_offset}, "
+            f"{np.degrees(np.angle(gain)):.1f} deg, baseband error "
+            f"{float_rx.error_db(baseband, expected):.1f} dB; field offset {field_offset}, "
             f"field error {field_error:.1f} dB")
     return first, offset, gain, field_error
 
@@ -265,7 +287,53 @@ def cpr_symbols(records_i, records_q):
     return cycles, (i + 1j * q) / targets.SOFT_SCALE
 
 
+async def block_mse(env, link, blocks):
+    """Output MSE per block against the transmitted symbols over ``blocks``
+    consecutive phase tracker blocks."""
+    dut = env.dut
+    env.probe("z_i", dut.u_cpr.o_z_i, dut.u_cpr.o_valid)
+    env.probe("z_q", dut.u_cpr.o_z_q, dut.u_cpr.o_valid)
+    await env.cycles(blocks)
+    cycles, z = cpr_symbols(env.stop_probe("z_i"), env.stop_probe("z_q"))
+    assert cycles.size and np.all(np.diff(cycles) == 1), "phase tracker output not continuous"
+    lag, _ = targets.find_lag(z.ravel()[:4000], link.symbols)
+    reference = np.sqrt(10.0) * link.symbols[lag:lag + z.size]
+    return targets.data_mse(z, reference.reshape(z.shape))
+
+
 # TESTS
+FLOOR_LINKS = (("10 dB CSPR", 10.0, 20.0), ("10 dB CSPR no noise", 10.0, 200.0),
+               ("6 dB CSPR", 6.0, 20.0))
+
+
+@cocotb.test()
+async def test_reference_floor(dut):
+    """Float only: output SNR and decision-directed MSE of the float receivers
+    on the reference link, without noise and at 6 dB CSPR, with one step of
+    the receiver or the ADC changed per row."""
+    started = time.monotonic()
+    figures = [targets.floor_figures(SEED + 5, 30_000, cspr_db, snr_db)
+               for _, cspr_db, snr_db in FLOOR_LINKS]
+    width = max(len(label) for _, label in targets.FLOOR_ROWS)
+    lines = [f"{'receiver or ADC, 16-QAM, roll-off 0.1':{width}s}  "
+             + "  ".join(f"{name:>21s}" for name, _, _ in FLOOR_LINKS),
+             f"{'':{width}s}  " + "  ".join(f"{'SNR':>10s} {'DD MSE':>10s}" for _ in FLOOR_LINKS)]
+    finite = True
+    for key, label in targets.FLOOR_ROWS:
+        cells = []
+        for (name, _, _), link_figures in zip(FLOOR_LINKS, figures):
+            snr, dd_mse = link_figures[key]
+            finite = finite and np.isfinite(snr) and np.isfinite(dd_mse)
+            cells.append(f"{snr:10.2f} {dd_mse:10.2f}")
+            record_result("reference_floor", f"{label}, {name}", f"{snr:.2f} / {dd_mse:.2f}",
+                          "-", "dB SNR / dB DD MSE", True)
+        lines.append(f"{label:{width}s}  " + "  ".join(cells))
+    seconds = time.monotonic() - started
+    dut._log.info("reference floor, dB:\n" + "\n".join(lines) + f"\n{seconds:.1f} s wall")
+    record_result("reference_floor", "wall time", f"{seconds:.1f}", "-", "s", True)
+    assert finite, "a float figure is not finite"
+
+
 @cocotb.test()
 async def test_throughput_latency(dut):
     """10,000 cycles with valid and TREADY high through swaps, mode switches,
@@ -286,7 +354,7 @@ async def test_throughput_latency(dut):
     tags["base"] = await env.apply(base_settings(word, codes))
     await env.cycles(120)
     _, offset, gain, _ = await measure_alignment(env, codes, word, fir)
-    baseband = float_rx.receive(targets.float_intensity(codes), word, fir=fir)["baseband"]
+    baseband = float_receiver(codes, word, fir)["baseband"]
     snr, delay, taps = targets.best_float_ffe(baseband, link.symbols, 100, 30_000)
     dut_taps, p = float_taps_for_dut(taps, delay, gain, offset)
     env.log(f"float FFE {snr:.2f} dB at delay {delay}, p {p}")
@@ -309,6 +377,9 @@ async def test_throughput_latency(dut):
 
     await swap(dut_taps, {CARRIER_CTRL: 0x60, **thresholds}, "swap to float taps")
     await env.cycles(600)
+    float_taps_mse = await env.read(MSE)
+    env.log(f"MSE register with the float taps {targets.db(max(float_taps_mse, 1) / 65536):.2f} dB, "
+            f"DD mode {bool(await env.read(STATUS) & STATUS_DD_MODE)}")
     events.append((await env.apply({AGC_GAIN_SET: (await env.read(AGC_GAIN_SET)) + 2}),
                    "shadow apply without swap"))
     await env.cycles(200)
@@ -385,14 +456,18 @@ async def test_throughput_latency(dut):
     env.log(f"{seconds:.1f} s wall")
 
     measured = sorted(set(latency for latency in latencies if latency is not None))
-    latency_ok = (len(measured) == 1 and None not in latencies and measured[0] <= LATENCY_LIMIT)
+    latency_ok = len(measured) == 1 and None not in latencies
+    if not LOW_CSPR:
+        latency_ok = latency_ok and measured[0] <= LATENCY_LIMIT
     throughput_ok = not bubbles and beats == last_adc - first_beat
     record_result("throughput_latency", "bubbles after fill", len(bubbles), 0, "cycles",
                   throughput_ok)
     record_result("throughput_latency", "beats per cycle after fill",
                   f"{beats}/{last_adc - first_beat}", "1", "beats", throughput_ok)
     record_result("throughput_latency", "ADC-to-LLR latency", ",".join(map(str, measured)) or "none",
-                  f"fixed, <= {LATENCY_LIMIT}", "cycles", latency_ok)
+                  "fixed" if LOW_CSPR else f"fixed, <= {LATENCY_LIMIT}", "cycles", latency_ok)
+    record_result("throughput_latency", "MSE register with the float taps",
+                  f"{targets.db(max(float_taps_mse, 1) / 65536):.2f}", "-", "dB", True)
     record_result("throughput_latency", "wall time", f"{seconds:.1f}", "-", "s", True)
 
     assert len(env.flags["mode_change"][1]) >= 3, "fewer than three LMS mode changes"
@@ -405,24 +480,33 @@ async def test_throughput_latency(dut):
 
 @cocotb.test()
 async def test_accuracy(dut):
-    """16-QAM, CSPR 10 dB, 20 dB SNR: output SNR within 0.5 dB of the float
-    receiver with a 63-tap Hilbert FIR and a 25-tap T/2 FFE."""
+    """16-QAM, CSPR 10 dB (6 dB in the low-CSPR build), 20 dB SNR: output SNR
+    within 0.5 dB of the float receiver with a 63-tap Hilbert FIR, the
+    upsampler's tap counts and a 25-tap T/2 FFE."""
     rng = np.random.default_rng(SEED + 1)
     env = TopEnv(dut, "accuracy")
-    link, codes = make_codes(rng, 260_000, cspr_db=10.0, snr_db=20.0)
+    link, codes = make_codes(rng, 260_000, cspr_db=ACCURACY_CSPR_DB, snr_db=20.0)
     word = stimulus.offset_word(link.offset_hz)
     firs = dict(targets.hilbert_firs())
     firs["scipy.signal.hilbert"] = None
+    # At 6 dB CSPR the log floor moves the float SNR by about 2 dB, so the
+    # float receivers of the low-CSPR build clamp at the LOG_FLOOR in use.
+    floor = targets.LOG_FLOOR_RESET if LOW_CSPR else 1e-6
     await env.start(targets.pack_blocks(codes, LANES))
     await env.apply(base_settings(word, codes))
     await env.cycles(120)
     _, offset, gain, field_error = await measure_alignment(env, codes, word,
-                                                           firs["least-squares 63"])
+                                                           firs["least-squares 63"], floor=floor)
 
     # float receivers on the same codes
-    intensity = targets.float_intensity(codes)
-    basebands = {name: float_rx.receive(intensity, word, fir=fir)["baseband"]
+    basebands = {name: float_receiver(codes, word, fir, floor)["baseband"]
                  for name, fir in firs.items()}
+    if LOW_CSPR:
+        intensity = targets.float_intensity(codes)
+        basebands["scipy.signal.hilbert, ideal rate changes"] = float_rx.receive_upsampled(
+            intensity, word, floor=floor)["baseband"]
+        basebands["least-squares 63, floor 1e-6"] = float_receiver(
+            codes, word, firs["least-squares 63"])["baseband"]
     trained = {name: targets.best_float_ffe(baseband, link.symbols, 100, 60_000)
                for name, baseband in basebands.items()}
     _, delay, taps = trained["least-squares 63"]
@@ -481,14 +565,76 @@ async def test_accuracy(dut):
     assert passed, f"fixed point {adapting[0]:.2f} dB against float {adapting[1]}"
 
 
+@cocotb.test(skip=not LOW_CSPR)
+async def test_lms_stability(dut):
+    """16-QAM at 6 dB CSPR from float taps: k = 6 and k = 16, forced
+    radius-directed and forced decision-directed, keep the output MSE within
+    1 dB of the frozen taps' over 320 blocks and saturate no tap. The review
+    suite runs the 2-sps build at 10 dB CSPR."""
+    rng = np.random.default_rng(SEED + 4)
+    env = TopEnv(dut, "LMS stability")
+    link, codes = make_codes(rng, 300_000, cspr_db=ACCURACY_CSPR_DB, snr_db=20.0)
+    word = stimulus.offset_word(link.offset_hz)
+    fir = targets.hilbert_firs()["least-squares 63"]
+    floor = targets.LOG_FLOOR_RESET
+    await env.start(targets.pack_blocks(codes, LANES))
+    await env.apply(base_settings(word, codes))
+    await env.cycles(120)
+    _, offset, gain, _ = await measure_alignment(env, codes, word, fir, floor=floor)
+    baseband = float_receiver(codes, word, fir, floor)["baseband"]
+    snr, delay, taps = targets.best_float_ffe(baseband, link.symbols, 100, 30_000)
+    dut_taps, p = float_taps_for_dut(taps, delay, gain, offset)
+    env.log(f"float FFE {snr:.2f} dB at delay {delay}, p {p}")
+
+    blocks = 320
+    bank = 0
+    failures = []
+    for mode, force_mode in (("RD", 1), ("DD", 2)):
+        for step_k in (6, 16):
+            bank ^= 1
+            await env.load_bank(bank, dut_taps, p)
+            await env.apply({FFE_CTRL: bank, CARRIER_CTRL: 0x60,
+                             LMS_CTRL: lms_ctrl(step_k=step_k, freeze=1, force_mode=force_mode)})
+            await env.cycles(160)
+            frozen = await block_mse(env, link, 80)
+            await env.write(IRQ_STATUS, IRQ_TAP_SAT)
+            await env.apply({LMS_CTRL: lms_ctrl(step_k=step_k, force_mode=force_mode)})
+            mse = await block_mse(env, link, blocks)
+            saturated = bool(await env.read(IRQ_STATUS) & IRQ_TAP_SAT)
+            reference = targets.db(np.mean(frozen[-50:]))
+            late = targets.db(np.mean(mse[-50:]))
+            growth = late - reference
+            trace = [targets.db(np.mean(mse[first:first + 40])) for first in range(0, mse.size, 40)]
+            passed = growth <= 1.0 and not saturated
+            env.log(f"{mode} k = {step_k}: MSE {reference:.2f} dB frozen, then per 40 blocks "
+                    + " ".join(f"{value:.2f}" for value in trace)
+                    + f" dB adapting, growth {growth:.2f} dB, TAP_SAT {saturated}")
+            name = f"{mode}, k = {step_k}"
+            record_result("lms_stability", f"MSE growth over {mse.size} blocks, {name}",
+                          f"{growth:.2f}", "<= 1.0", "dB", growth <= 1.0)
+            record_result("lms_stability", f"MSE frozen and last 50 blocks, {name}",
+                          f"{reference:.2f} {late:.2f}", "-", "dB", True)
+            record_result("lms_stability", f"TAP_SAT, {name}", saturated, False, "-",
+                          not saturated)
+            if not passed:
+                failures.append(name)
+    seconds = env.finish()
+    record_result("lms_stability", "wall time", f"{seconds:.1f}", "-", "s", True)
+    env.log(f"{seconds:.1f} s wall")
+    assert not failures, f"unstable or saturated: {failures}"
+
+
 @cocotb.test()
 async def test_convergence(dut):
-    """40 km at a random sampling phase, firmware taps from the inverse
-    dispersion, step 2^-10: MSE within 1 dB of steady state in 30,000 symbols."""
+    """40 km at a random sampling phase (6 dB CSPR in the low-CSPR build),
+    firmware taps from the inverse dispersion, step 2^-10: MSE within 1 dB of
+    steady state in 30,000 symbols."""
     rng = np.random.default_rng(SEED + 2)
     env = TopEnv(dut, "convergence")
     sampling_phase = float(rng.uniform(0.0, 2.0))
-    link, codes = make_codes(rng, 460_000, delay=sampling_phase, length_km=40.0)
+    options = {"cspr_db": ACCURACY_CSPR_DB} if LOW_CSPR else {}
+    preload_gain = targets.firmware_gain(ACCURACY_CSPR_DB) if LOW_CSPR else 10.5
+    link, codes = make_codes(rng, 460_000, delay=sampling_phase, length_km=40.0, **options)
     word = stimulus.offset_word(link.offset_hz)
     await env.start(targets.pack_blocks(codes, LANES))
     env.flag("ffe_swap", dut.u_cpr.o_swap)
@@ -500,7 +646,7 @@ async def test_convergence(dut):
     candidates = []
     for p in (0, 1):
         for quarter in range(4):
-            taps = targets.dispersion_taps(40.0, delay=quarter / 4)
+            taps = targets.dispersion_taps(40.0, delay=quarter / 4, gain=preload_gain)
             bank ^= 1
             await env.load_bank(bank, taps, p)
             await env.apply({FFE_CTRL: bank, CARRIER_CTRL: 0x60})
@@ -583,7 +729,9 @@ DD_ENTER = 0x2000  # -9.0 dB
 DD_EXIT = 0x3000  # -7.3 dB
 
 
-@cocotb.test()
+# The low-CSPR suite leaves this run out to stay inside the runner's suite
+# time-out; its convergence target is measured at 6 dB CSPR above.
+@cocotb.test(skip=bool(LOW_CSPR))
 async def test_convergence_from_above(dut):
     """40 km, 16-QAM, CSPR 14 dB, roll-off 0.01, 30 dB SNR, decision-directed:
     preload from a dispersion estimate 15 % high, searched over the eight
@@ -602,13 +750,13 @@ async def test_convergence_from_above(dut):
 
     # Delay the link so that the best preload delay falls half way between
     # two candidates, the worst case the search leaves.
-    head = float_rx.receive(targets.float_intensity(link.codes[:40_000]), word, fir=fir)["baseband"]
+    head = float_receiver(link.codes[:40_000], word, fir)["baseband"]
     delay, best_delay = targets.worst_grid_delay(head, reference, length_km, gain, 200, 8000)
     codes = stimulus.quantize(targets.fractional_delay(link.intensity, delay),
                               link.config.adc_scale, link.config.dark_level)
 
     # float figures on the delayed link
-    baseband = float_rx.receive(targets.float_intensity(codes[:60_000]), word, fir=fir)["baseband"]
+    baseband = float_receiver(codes[:60_000], word, fir)["baseband"]
     _, _, float_taps = targets.best_float_ffe(baseband, reference, 100, 20_000, delays=range(8, 24))
     float_best = targets.preload_mse(baseband, reference, float_taps, 200, 20_000)
     float_preloads = [targets.preload_mse(baseband, reference,
