@@ -388,6 +388,20 @@ kept and the rule resumes with the next valid block. ``o_dd_mode`` shows the
 new mode from the cycle after that block, and ``o_mode_change`` is high in
 that cycle when the mode changed. Both resets set RD without a pulse.
 
+The reset thresholds (-16 dB and -12 dB for 16-QAM) assume a link whose
+equalized MSE reaches well below -16 dB. On the reference link (10 dB CSPR,
+20 dB SNR, roll-off 0.1) the running MSE reads about -12.9 dB with the
+floating-point taps in the 2-sps build and -13.2 dB in the low-CSPR build,
+and radius-directed adaptation settles near -11.5 dB, so the reset values
+never switch to DD there. Firmware on such a link sets ``LMS_MSE_ENTER`` to
+-10 dB (0x199A) and ``LMS_MSE_EXIT`` to -9 dB (0x2000). In 3,000-block runs
+at 140 lanes from the reset taps this reached DD after 284 blocks in the
+2-sps build and 263 in the low-CSPR build, with no further mode change. We
+keep the stricter reset values because the MSE is measured against the
+decisions, so a threshold that low also admits DD adaptation on links where
+the decisions are poor. In the 2-sps build at 6 dB CSPR with -10 dB and
+-9 dB the output SNR fell to 0.7 dB while the running MSE read -11.6 dB.
+
 Tap guard
 ---------
 
@@ -599,6 +613,17 @@ whole receiver.
 The excess MSE from gradient noise is about ``25·B·2^-k/(2·ERR_SYMBOLS)``:
 4 % at ``k = 6`` with 140 lanes and 39 % with 14 lanes, and below 3 % for
 ``k >= 10`` at both.
+
+The whole receiver does worse at ``k = 6`` than this estimate. With taps
+started at the floating-point optimum and the LMS then adapting for 320
+blocks at 140 lanes, the output MSE rose 1.26 dB in decision-directed mode
+at 10 dB CSPR (``review_140``), and at 6 dB CSPR it rose 2.3 dB in forced
+decision-directed mode and 5.1 dB in forced radius-directed mode, where the
+output gain fell from 0.90 to 0.44 with no tap saturation (``make
+targets``). The taps move to a worse fixed point rather than grow without
+bound, and the running MSE does not show it, because it is measured against
+the decisions. Steps of 2^-7 and smaller were not measured this way, and
+``k = 16`` stayed within 0.6 dB in every case.
 
 Convergence at ``k = 10``: a single in-band mode with an excess of ``X``
 times the steady-state MSE would fall to the 1 dB target in
