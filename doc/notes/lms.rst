@@ -391,16 +391,17 @@ that cycle when the mode changed. Both resets set RD without a pulse.
 The reset thresholds (-16 dB and -12 dB for 16-QAM) assume a link whose
 equalized MSE reaches well below -16 dB. On the reference link (10 dB CSPR,
 20 dB SNR, roll-off 0.1) the running MSE reads about -12.9 dB with the
-floating-point taps in the 2-sps build and -13.2 dB in the low-CSPR build,
-and radius-directed adaptation settles near -11.5 dB, so the reset values
-never switch to DD there. Firmware on such a link sets ``LMS_MSE_ENTER`` to
--10 dB (0x199A) and ``LMS_MSE_EXIT`` to -9 dB (0x2000). In 3,000-block runs
-at 140 lanes from the reset taps this reached DD after 284 blocks in the
-2-sps build and 263 in the low-CSPR build, with no further mode change. We
-keep the stricter reset values because the MSE is measured against the
-decisions, so a threshold that low also admits DD adaptation on links where
-the decisions are poor. In the 2-sps build at 6 dB CSPR with -10 dB and
--9 dB the output SNR fell to 0.7 dB while the running MSE read -11.6 dB.
+floating-point taps in the 2-sps build and -13.2 dB in the low-CSPR build
+(``make targets``), so the reset values never switch to DD there. Firmware
+on such a link sets ``LMS_MSE_ENTER`` to -10 dB (0x199A) and
+``LMS_MSE_EXIT`` to -9 dB (0x2000), above the level where radius-directed
+adaptation settles. These two values were tried only in runs outside the
+test suites, where both builds reached DD within 300 blocks at 140 lanes
+and stayed there. We keep the stricter reset values because the MSE is
+measured against the decisions, so a threshold that low also admits DD
+adaptation on links where the decisions are poor. In one such run of the
+2-sps build at 6 dB CSPR the output SNR fell below 1 dB while the running
+MSE read -11.6 dB.
 
 Tap guard
 ---------
