@@ -478,13 +478,16 @@ reserved.
      - SH
      - 0x066E
      - [15:0] running MSE below which the LMS enters decision-directed mode
-       (reset value -16 dB, for 16-QAM; -22 dB, 0x019E, suits 64-QAM)
+       (reset value -16 dB, for 16-QAM; -22 dB, 0x019E, suits 64-QAM; on
+       a link whose equalized MSE stays above -16 dB, such as 10 dB CSPR at
+       20 dB SNR, firmware sets -10 dB, 0x199A, see the LMS notes)
    * - 0x138
      - ``LMS_MSE_EXIT``
      - SH
      - 0x1027
      - [15:0] running MSE above which it returns to radius-directed mode
-       (reset value -12 dB; -18 dB, 0x040F, suits 64-QAM)
+       (reset value -12 dB; -18 dB, 0x040F, suits 64-QAM; -9 dB, 0x2000,
+       with the -10 dB entry threshold)
    * - 0x13C
      - ``GUARD_CTRL``
      - SH
