@@ -617,8 +617,9 @@ The excess MSE from gradient noise is about ``25·B·2^-k/(2·ERR_SYMBOLS)``:
 
 The whole receiver does worse at ``k = 6`` than this estimate. With taps
 started at the floating-point optimum and the LMS then adapting for 320
-blocks at 140 lanes, the output MSE rose 1.26 dB in decision-directed mode
-at 10 dB CSPR (``review_140``), and at 6 dB CSPR it rose 2.3 dB in forced
+blocks at 140 lanes, the output MSE rose 1.24 dB in decision-directed mode
+at 10 dB CSPR against the frozen blocks before it, and 0.78 dB against the
+frozen taps on the same symbols (``review_140``), and at 6 dB CSPR it rose 2.3 dB in forced
 decision-directed mode and 5.1 dB in forced radius-directed mode, where the
 output gain fell from 0.90 to 0.44 with no tap saturation (``make
 targets``). The taps move to a worse fixed point rather than grow without

@@ -3,7 +3,7 @@ import math
 
 import numpy as np
 
-from model.fixed import leading_one, saturate
+from model.fixed import saturate
 
 FIELD_W = 10
 SOFT_W = 12
@@ -28,6 +28,7 @@ DEMAP_LATENCY = 4
 MSE_LATENCY = 9
 MSE_OUT_DELAY = 3
 GUARD_LATENCY = 8  # decision on the port from the taps of T(c - 8)
+RESET_HOLD = 512  # valid blocks without a tap change after a soft reset
 POWER_LANES = (0, 3, 7, 10)
 MF_MAX = 65535 << 16
 
@@ -380,12 +381,14 @@ class TapBank:
         words.append(self.p[bank])
         return words + [0] * 6
 
-    def step(self, rst_n, apply, bank_sel, shift, update, write, snap_req):
+    def step(self, rst_n, apply, bank_sel, shift, update, write, snap_req, soft_rst=0):
         """Events of one cycle in the order of the notes; returns the flags."""
         events = {"swap": 0, "shift": 0, "slip": 0, "sat": 0, "update": 0, "snap": 0}
         if not rst_n:
             self.reset()
             return events
+        if soft_rst:
+            shift, update = 0, None
         start = self.active
         if apply and bank_sel != self.active:
             self.active ^= 1
@@ -547,7 +550,8 @@ class Equalizer:
         self.mode_log = {}
         self.statistics = {"updates": 0, "shifts": 0, "slips": 0, "mode_changes": 0,
                            "saturations": 0, "swaps": 0, "dd_blocks": 0, "rd_blocks": 0,
-                           "frozen": 0, "suppressed": 0, "upper_rail": 0, "lower_rail": 0}
+                           "frozen": 0, "suppressed": 0, "held": 0, "cancelled": 0, "upper_rail": 0,
+                           "lower_rail": 0}
         self.events = []  # (cycle, text) of notable events
         self.mode_change = 0
         self.decision = 0
@@ -564,6 +568,7 @@ class Equalizer:
         self.power = 0
         self.power_loaded = False
         self.hold = 0
+        self.reset_hold = 0 if hard else RESET_HOLD
         if hard:
             self.cpr_active = CprConfig()
             self.cpr_qam64 = 0
@@ -620,13 +625,25 @@ class Equalizer:
         return now.active != before.active
 
     # STEP
+    def present(self, soft_rst):
+        """Outputs of the current cycle once its i_soft_rst is known: the
+        LMS engine gates o_shift_valid with it."""
+        cur = self.current
+        if soft_rst and cur.lms.shift_valid:
+            cur.lms.shift_valid = 0
+            self.shift_log[self.cycle] = 0
+            self.statistics["cancelled"] += 1
+            self.events.append((self.cycle, "guard shift cancelled by the soft reset"))
+        return cur
+
     def step(self, cyc):
         c = self.cycle
         hard = not cyc.rst_n
         any_reset = hard or bool(cyc.soft_rst)
         self.resets[c] = (hard, any_reset)
-        cur = self.current
+        cur = self.present(cyc.soft_rst)
         pending = cyc.pending if cyc.pending is not None else EqConfig()
+        hold_now = self.reset_hold
 
         # TAP BANK EVENTS
         shift = 0
@@ -637,7 +654,7 @@ class Equalizer:
             update = {"bank": cur.lms.upd_bank, "delta_i": cur.lms.upd_delta_i,
                       "delta_q": cur.lms.upd_delta_q}
         events = self.bank.step(cyc.rst_n, cyc.x_apply, pending.ffe.bank_sel, shift,
-                                update, cyc.tap_write, cyc.snap_req)
+                                update, cyc.tap_write, cyc.snap_req, cyc.soft_rst)
         self.bank_events[c] = events
         view = self.bank.view()
         self.views[c] = view
@@ -690,7 +707,7 @@ class Equalizer:
 
         # LMS
         self._lms_block(c, cur, pending, any_reset)
-        self._guard(c, cur, pending, any_reset)
+        self._guard(c, cur, pending, any_reset, hold_now)
 
         # POWER ESTIMATE
         if any_reset:
@@ -784,6 +801,7 @@ class Equalizer:
             u = zc.block
             self.statistics["dd_blocks" if mode else "rd_blocks"] += 1
             self.gradients[u] = self._gradient(u, zc, mode, settings, c)
+            self.gradients[u]["held"] = int(self.reset_hold != 0)
             if settings.force_mode == FORCE_RD:
                 new_mode = 0
             elif settings.force_mode == FORCE_DD:
@@ -792,6 +810,8 @@ class Equalizer:
                 new_mode = int(cur.mse.mse < settings.mse_enter)
             else:
                 new_mode = int(not cur.mse.mse > settings.mse_exit)
+            if self.reset_hold:
+                self.reset_hold -= 1
             if new_mode != mode:
                 self.mode = new_mode
                 self.mode_change = 1
@@ -830,12 +850,13 @@ class Equalizer:
                 "freeze": settings.freeze, "leak": settings.leak_shift, "mode": mode,
                 "power": power, "loaded": loaded, "e_i": e_i, "e_q": e_q, "m": m}
 
-    def _guard(self, c, cur, pending, any_reset):
+    def _guard(self, c, cur, pending, any_reset, hold_now):
         settings = self.lms_active
         seen = self.swap_seen(c)
         tap_view = self.views.get(c + 1 - GUARD_LATENCY)
         decided = 0
-        if (settings.guard_en and self.hold == 0 and not seen and not any_reset
+        if (settings.guard_en and self.hold == 0 and hold_now == 0 and not seen
+                and not any_reset
                 and tap_view is not None and self.quiet(c - 5, c - 1)):
             decided = guard_direction(tap_words(tap_view.acc_i), tap_words(tap_view.acc_q),
                                       settings.guard_thresh)
@@ -938,8 +959,8 @@ class Equalizer:
                        or bool(self.decision))
             if not self.quiet(u - self.hist, c):
                 pass
-            elif gradient["freeze"]:
-                self.statistics["frozen"] += 1
+            elif gradient["freeze"] or gradient["held"]:
+                self.statistics["frozen" if gradient["freeze"] else "held"] += 1
             elif shifted:
                 self.statistics["suppressed"] += 1
             else:

@@ -62,6 +62,11 @@ IRQ_TAP_SAT = 4
 IRQ_MODE_CHANGE = 5
 IRQ_APPLY_IGNORED = 6
 
+AGC_LOOP_SHIFT_MIN = 3
+CARRIER_LOOP_SHIFT_MIN = 2
+CPR_KP_SHIFT_MIN = 3
+CPR_KI_SHIFT_MIN = 8
+CPR_KI_ABOVE_KP = 4
 STEP_K_MIN = 6
 STEP_K_MAX = 16
 GUARD_THRESH_MIN = 48
@@ -70,11 +75,11 @@ TAP_INDEX_P = 25
 
 # Shadowed registers: reset value and writable bits
 SHADOWS = {
-    AGC_CTRL: (0x80, 0xF3),
+    AGC_CTRL: (0x90, 0xF3),
     AGC_GAIN_SET: (0x100, 0xFFF),
     DARK_LEVEL: (0, 0xFF),
     LOG_FLOOR: (1, 0xFFF),
-    CARRIER_CTRL: (0x60, 0xF3),
+    CARRIER_CTRL: (0x70, 0xF3),
     CARRIER_SET: (0, 0x3FF),
     NCO_FREQ: (0, 0xFFFFFFFF),
     FFE_CTRL: (0, 0x1),
@@ -134,7 +139,16 @@ def merge_bytes(old, data, strobe):
 
 def clamp_shadow(address, value, strobe, d_lms):
     """Apply the write clamps to a merged, masked shadow value."""
-    if address == LMS_CTRL and strobe & 0x1:
+    if address in (AGC_CTRL, CARRIER_CTRL) and strobe & 0x1:
+        least = AGC_LOOP_SHIFT_MIN if address == AGC_CTRL else CARRIER_LOOP_SHIFT_MIN
+        loop_shift = max(value >> 4 & 0xF, least)
+        value = (value & ~0xF0) | loop_shift << 4
+    elif address == CPR_CTRL:
+        # every write, also one of byte 0 alone, which can raise KI_SHIFT
+        kp_shift = max(value & 0xF, CPR_KP_SHIFT_MIN)
+        ki_shift = max(value >> 8 & 0x1F, kp_shift + CPR_KI_ABOVE_KP, CPR_KI_SHIFT_MIN)
+        value = (value & ~0x1F0F) | ki_shift << 8 | kp_shift
+    elif address == LMS_CTRL and strobe & 0x1:
         step_k = min(max(value & 0x1F, STEP_K_MIN), STEP_K_MAX)
         value = (value & ~0x1F) | step_k
     elif address == GUARD_CTRL:

@@ -77,7 +77,7 @@ UNITS = ("nco", "tap_bank", "ffe", "lms", "cpr", "mse", "demap", "out")
 
 
 class EqEnv:
-    def __init__(self, dut, name, tready=1.0, check_lms_port=True):
+    def __init__(self, dut, name, tready=1.0, check_lms_port=True, input_unit="nco"):
         self.dut = dut
         self.name = name
         self.apb = ApbMaster(dut)
@@ -88,9 +88,10 @@ class EqEnv:
         self.check_lms_port = check_lms_port
         self.units = {}
         self.missing = []
-        for unit in UNITS:
+        self.input_unit = input_unit  # the unit whose output is the FFE input
+        for unit in UNITS + (input_unit,):
             try:
-                self.units[unit] = getattr(dut, "u_" + unit)
+                self.units[unit] = self.find_unit("u_" + unit)
             except AttributeError:
                 self.missing.append(unit)
         self.forced = None  # NCO output values forced by a test in this cycle
@@ -120,8 +121,12 @@ class EqEnv:
                        "tuser_disc": 0}
         self.cycle_event = Event()
         self.watchers = []
+        self.observers = []  # called after the read-only phase of every cycle
         self.started = time.monotonic()
         self.stopped = False
+
+    def find_unit(self, name):
+        return getattr(self.dut, name)
 
     # SOURCES
     @staticmethod
@@ -177,7 +182,9 @@ class EqEnv:
                 self.ctrl = self.ctrl_events.pop(cycle)
             for cycle in sorted(k for k in self.apply_events if k < c):
                 self.pending = self.apply_events.pop(cycle)
-            nco = self.units["nco"]
+            for observer in list(self.observers):
+                observer(c, entry, rst_n, data)
+            nco = self.units[self.input_unit]
             x_valid = self.read_bit(nco.o_valid)
             x_apply = self.read_bit(nco.o_apply)
             x_i = self.read_array(nco.o_i, LANES, 10, True)
@@ -186,6 +193,8 @@ class EqEnv:
                 x_valid, x_i, x_q = self.forced
             if x_apply and self.apply_cycle is not None and self.tag_latency is None:
                 self.tag_latency = c - (self.apply_cycle + 1)
+            if self.expected is not None:
+                self.expected = self.model.present(self.ctrl)
             if self.armed:
                 self.compare(c)
                 self.axi(c, rst_n, ready)
@@ -458,7 +467,7 @@ def link_codes(rng, symbols, **options):
 
 
 def base_settings(link_word, gain=0x400):
-    carrier_shift = 1 if LANES > 28 else 0
+    carrier_shift = 2 if LANES > 28 else 4
     return {
         rm.AGC_CTRL: 0x02 | 0x80,
         rm.AGC_GAIN_SET: gain,
@@ -474,7 +483,7 @@ async def link_env(dut, name, symbols, tready=1.0, settings=None, valid_probabil
     await env.start()
     await env.reset()
     link = link_codes(rng, symbols, **options)
-    word = stimulus.offset_word(link.offset_hz)
+    word = stimulus.offset_word(link.offset_hz, negate=False)
     env.background = env.stream_source(link.codes, valid_probability)
     first = base_settings(word)
     first.update(settings or {})
@@ -777,7 +786,7 @@ async def test_hard_reset_under_traffic(dut):
         env.note_write(env.edge_cycle_now(), rm.NCO_FREQ, 0, 0xF, result.error)
         assert not result.error and result.wait_states == 0, \
             f"APB write after reset: error {result.error}, {result.wait_states} wait states"
-        await env.apply(base_settings(stimulus.offset_word(env.link.offset_hz)))
+        await env.apply(base_settings(stimulus.offset_word(env.link.offset_hz, negate=False)))
     await env.cycles(120)
     env.background = env.idle_source()
     await env.drain()

@@ -491,10 +491,21 @@ async def test_write_readback(dut):
 
 @cocotb.test()
 async def test_clamps(dut):
-    """STEP_K, GUARD_CTRL THRESH and HOLDOFF and LOG_FLOOR clamps, with
+    """LOOP_SHIFT of the AGC and carrier, KP_SHIFT and KI_SHIFT of the phase
+    tracker, STEP_K, GUARD_CTRL THRESH and HOLDOFF and LOG_FLOOR clamps, with
     whole words and single bytes."""
     env = await started_env(dut, "clamps", 2)
     cases = [
+        (rm.AGC_CTRL, 0x00, 0xF), (rm.AGC_CTRL, 0x13, 0xF), (rm.AGC_CTRL, 0x22, 0xF),
+        (rm.AGC_CTRL, 0x31, 0xF), (rm.AGC_CTRL, 0xF3, 0xF), (rm.AGC_CTRL, 0x01, 0x1),
+        (rm.AGC_CTRL, 0x00, 0xE),
+        (rm.CARRIER_CTRL, 0x00, 0xF), (rm.CARRIER_CTRL, 0x12, 0xF),
+        (rm.CARRIER_CTRL, 0x21, 0xF), (rm.CARRIER_CTRL, 0xF0, 0xF),
+        (rm.CARRIER_CTRL, 0x03, 0x1), (rm.CARRIER_CTRL, 0x10, 0xE),
+        (rm.CPR_CTRL, 0x0000, 0xF), (rm.CPR_CTRL, 0x0A02, 0xF), (rm.CPR_CTRL, 0x0504, 0xF),
+        (rm.CPR_CTRL, 0x0906, 0xF), (rm.CPR_CTRL, 0x1F0F, 0xF), (rm.CPR_CTRL, 0x0A04, 0xF),
+        (rm.CPR_CTRL, 0x000C, 0x1), (rm.CPR_CTRL, 0x0300, 0x2), (rm.CPR_CTRL, 0x0003, 0x1),
+        (rm.CPR_CTRL, 0x0000, 0x0), (rm.CPR_CTRL, 0x0804, 0xF), (rm.CPR_CTRL, 0x0B07, 0xF),
         (rm.LMS_CTRL, 0, 0xF), (rm.LMS_CTRL, 5, 0xF), (rm.LMS_CTRL, 6, 0xF),
         (rm.LMS_CTRL, 16, 0xF), (rm.LMS_CTRL, 17, 0xF), (rm.LMS_CTRL, 31, 0xF),
         (rm.LMS_CTRL, 0x1F1F00, 0xE), (rm.LMS_CTRL, 0x3, 0x1),
@@ -517,7 +528,7 @@ async def test_clamps(dut):
     await env.write(rm.CMD, rm.CMD_APPLY)
     await env.cycles(4)
     assert not wrong, f"clamps (address, data, strobe, seen, expected): {wrong}"
-    assert env.events.get("clamp", 0) >= 10
+    assert env.events.get("clamp", 0) >= 22
     env.finish()
 
 

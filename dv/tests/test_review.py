@@ -9,7 +9,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 
 from apb import ApbMaster
+from model import equalizer as eq
 from model import stimulus, targets
+from test_equalizer import EqEnv
 
 LANES = int(os.environ.get("BQK_LANES", "14"))
 SEED = int(os.environ.get("BQK_SEED", "1"))
@@ -34,6 +36,8 @@ CPR_CTRL = 0x140
 DEMAP_CTRL = 0x144
 TAP_INDEX = 0x200
 TAP_WDATA = 0x204
+SNAP_INDEX = 0x210
+SNAP_DATA = 0x214
 DROP_COUNT = 0x30C
 SLIP_COUNT = 0x310
 MODE_CHANGE_COUNT = 0x314
@@ -41,6 +45,7 @@ MSE = 0x388
 CPR_PHASE = 0x390
 
 CMD_APPLY = 1
+CMD_SNAPSHOT = 2
 STATUS_APPLY_BUSY = 1 << 0
 STATUS_DD_MODE = 1 << 2
 IRQ_DROP = 1 << 1
@@ -50,6 +55,7 @@ TUSER_SLIP = 2
 
 # LIMITS FROM THE SPECIFICATION
 MSE_ENTER_RESET = 0x066E  # -16 dB, LMS_MSE_ENTER reset value
+CARRIER_SHIFT_RESET = 7
 GUARD_THRESH_MIN = 48
 BUFFER_DEPTH = 8
 LATENCY_14 = 47  # ADC port to o_tdata at 14 lanes, design notes
@@ -268,7 +274,7 @@ def make_link(seed, symbols, **options):
 def base_settings(link, carrier_shift=None):
     """Gain override to the table scale, carrier tracking, NCO at the offset."""
     if carrier_shift is None:
-        carrier_shift = 0 if LANES <= 28 else 1
+        carrier_shift = 4 if LANES <= 28 else 2
     gain = int(round(256 * 256 / np.mean(link.codes)))
     return {
         AGC_CTRL: 0x82,
@@ -630,43 +636,71 @@ async def test_swap_discontinuity(dut):
 @cocotb.test(skip=not SHORT)
 async def test_lms_stability(dut):
     """DR-8: from converged taps at 10 dB CSPR, k = 6 and k = 16 keep the
-    MSE within 1 dB over 300 blocks and never saturate a tap."""
+    MSE within 1 dB over 300 blocks, both of the frozen blocks before the
+    adaptation and of frozen taps on the same symbols, and never saturate a
+    tap."""
     env, link, taps, p = await calibrated_env(dut, "LMS stability", REFERENCE_LINK,
                                               max(60_000, 1100 * SYMBOLS))
     blocks = 320
+
+    def block_mse(blocks_z):
+        lag, _ = targets.find_lag(blocks_z.ravel(), np.sqrt(10.0) * link.symbols)
+        reference = np.sqrt(10.0) * link.symbols[lag:lag + blocks_z.size]
+        return lag, targets.data_mse(blocks_z, reference.reshape(blocks_z.shape))
+
+    # The reference link stays above the reset enter level, so the
+    # decision-directed loop is forced to test its gain. Every restart
+    # replays the stream from its first word, and adaptation starts only
+    # after the hold that follows the soft reset of the restart.
+    async def restart_frozen(step_k):
+        origin = await env.restart(taps, p, {LMS_CTRL: lms_ctrl(step_k=step_k, freeze=1,
+                                                                force_mode=2)})
+        await env.cycles(max(0, origin - env.cycle_now()) + eq.RESET_HOLD + 60)
+
+    # frozen taps over the whole window, for the same symbols
+    await restart_frozen(10)
+    _, z_reference = await symbol_stream(env, "u_cpr", "o_z_i", "o_z_q", blocks + 200)
+    reference_lag, reference_mse = block_mse(z_reference)
+
     failures = []
     for step_k in (6, 16):
-        # The reference link stays above the reset enter level, so the
-        # decision-directed loop is forced to test its gain.
-        frozen = {LMS_CTRL: lms_ctrl(step_k=step_k, freeze=1, force_mode=2)}
-        origin = await env.restart(taps, p, frozen)
-        await env.cycles(max(0, origin - env.cycle_now()) + 60)
+        await restart_frozen(step_k)
         _, z_frozen = await symbol_stream(env, "u_cpr", "o_z_i", "o_z_q", 80)
         await env.write(IRQ_STATUS, IRQ_TAP_SAT)
         await env.apply({LMS_CTRL: lms_ctrl(step_k=step_k, force_mode=2)})
         _, z = await symbol_stream(env, "u_cpr", "o_z_i", "o_z_q", blocks)
         irq = await env.read(IRQ_STATUS)
 
-        def block_mse(blocks_z):
-            lag, _ = targets.find_lag(blocks_z.ravel(), np.sqrt(10.0) * link.symbols)
-            reference = np.sqrt(10.0) * link.symbols[lag:lag + blocks_z.size]
-            return targets.data_mse(blocks_z, reference.reshape(blocks_z.shape))
-
-        reference = db(float(np.mean(block_mse(z_frozen[-50:]))))
-        mse = block_mse(z)
+        _, frozen_mse = block_mse(z_frozen[-50:])
+        lag, mse = block_mse(z)
+        offset, rest = divmod(lag - reference_lag, SYMBOLS)
+        aligned = rest == 0 and 0 <= offset and offset + mse.size <= reference_mse.size
+        same = reference_mse[offset:offset + mse.size] if aligned else np.full(mse.size, np.nan)
         trace = [db(float(np.mean(mse[first:first + 50]))) for first in range(0, mse.size, 50)]
+        frozen_trace = [db(float(np.mean(same[first:first + 50])))
+                        for first in range(0, mse.size, 50)]
         late = db(float(np.mean(mse[-50:])))
-        growth = late - reference
+        growth = late - db(float(np.mean(same[-50:])))
+        window_growth = late - db(float(np.mean(frozen_mse)))
         saturated = bool(irq & IRQ_TAP_SAT)
-        passed = growth <= 1.0 and not saturated
-        env.log(f"k = {step_k}: MSE {reference:.2f} dB with the taps frozen, then per 50 blocks "
+        passed = aligned and growth <= 1.0 and window_growth <= 1.0 and not saturated
+        env.log(f"k = {step_k}: per 50 blocks adapting "
                 + ", ".join(f"{value:.2f}" for value in trace)
-                + f" dB over {mse.size} blocks adapting, TAP_SAT {saturated}")
-        record("lms_stability", f"MSE growth at k = {step_k} over {mse.size} blocks",
-               f"{growth:.2f} dB ({reference:.2f} frozen to {late:.2f})", "<= 1.0 dB",
-               growth <= 1.0)
+                + " dB, frozen taps on the same symbols "
+                + ", ".join(f"{value:.2f}" for value in frozen_trace)
+                + f" dB; {window_growth:.2f} dB above the 50 frozen blocks before the "
+                f"adaptation; TAP_SAT {saturated}")
+        record("lms_stability", f"MSE growth at k = {step_k} over {mse.size} blocks, last 50 "
+               "blocks against frozen taps on the same symbols",
+               f"{growth:.2f} dB" if aligned else "streams not aligned", "<= 1.0 dB",
+               aligned and growth <= 1.0)
         record("lms_stability", f"MSE per 50 blocks at k = {step_k}",
                " ".join(f"{value:.2f}" for value in trace), "-", True)
+        record("lms_stability", "MSE per 50 blocks with frozen taps, same symbols",
+               " ".join(f"{value:.2f}" for value in frozen_trace), "-", True)
+        record("lms_stability", f"MSE growth at k = {step_k}, last 50 blocks against the 50 "
+               "frozen blocks before the adaptation", f"{window_growth:.2f} dB", "<= 1.0 dB",
+               window_growth <= 1.0)
         record("lms_stability", f"TAP_SAT at k = {step_k}", saturated, False, not saturated)
         if not passed:
             failures.append(step_k)
@@ -681,6 +715,8 @@ async def test_guard_cases(dut):
     shifts each, and SLIP_COUNT and the slip bit follow (s=+1, p=0) and
     (s=-1, p=1) only."""
     env, link, taps, p = await calibrated_env(dut, "guard cases", REFERENCE_LINK, 40_000)
+    # no guard shift is decided in the hold after the soft reset of the calibration
+    await env.cycles(eq.RESET_HOLD)
     holdoff = 255
     settings = {LMS_CTRL: lms_ctrl(freeze=1, guard_en=1),
                 GUARD_CTRL: GUARD_THRESH_MIN | holdoff << 16}
@@ -727,3 +763,194 @@ async def test_guard_cases(dut):
     seconds = env.finish()
     record("guard_cases", "wall time", f"{seconds:.1f} s", "-", True)
     assert not failures, f"guard cases failed: {failures}"
+
+
+# ADAPTATION ACROSS A SOFT RESET
+def nco_recorder(env, store):
+    """Observer that keeps the NCO output blocks while ``store['on']``."""
+    nco = env.units["nco"]
+
+    def observe(cycle, entry, rst_n, data):
+        if store["on"] and env.read_bit(nco.o_valid):
+            store["blocks"].append((cycle, env.read_array(nco.o_i, LANES, 10, True),
+                                    env.read_array(nco.o_q, LANES, 10, True)))
+    return observe
+
+
+def view_words(view):
+    """TAP_WDATA words of a model bank view, p last."""
+    words = []
+    for tap in range(eq.TAPS):
+        low = int(view.acc_i[tap] >> 12) & 0xFFFF
+        high = int(view.acc_q[tap] >> 12) & 0xFFFF
+        words.append(high << 16 | low)
+    return words + [view.p]
+
+
+async def register_mse(env, reads=16, spacing=8):
+    values = []
+    for _ in range(reads):
+        values.append(await env.read(MSE))
+        await env.cycles(spacing)
+    return float(np.mean(values))
+
+
+@cocotb.test(skip=SHORT)
+async def test_soft_reset_adaptation(dut):
+    """Forced decision-directed adaptation at k = 6 across a soft reset, with
+    the carrier loop at its reset shift: the update presented in the first
+    soft-reset cycle is dropped, no tap moves during the hold, and the MSE
+    after the hold is within 1 dB of its level before the reset. Every unit
+    from the FFE on is compared with the model."""
+    name = "soft reset adaptation"
+    link = make_link(SEED + sum(map(ord, name)), 2600 * SYMBOLS, **REFERENCE_LINK)
+    env = EqEnv(dut, name)
+    await env.start()
+    await env.reset()
+    env.background = env.stream_source(link.codes)
+    await env.apply(base_settings(link))
+    await env.wait_not_busy()
+    failures = []
+
+    # firmware taps from the NCO output
+    store = {"on": False, "blocks": []}
+    env.observers.append(nco_recorder(env, store))
+    await env.cycles(150)
+    store["on"] = True
+    await env.cycles(max(30, 2800 // LANES) + 2)
+    store["on"] = False
+    cycles = np.array([cycle for cycle, _, _ in store["blocks"]])
+    assert cycles.size and np.all(np.diff(cycles) == 1), "NCO output not continuous"
+    baseband = np.concatenate([i + 1j * q for _, i, q in store["blocks"]]) / targets.FIELD_SCALE
+    taps, p, snr, offset, angle = firmware_taps(baseband, link)
+    env.dut._log.info(f"{name}: firmware taps, float SNR {snr:.2f} dB, p {p}")
+    for index, word in enumerate(targets.tap_words(taps)):
+        await env.tap_write(1, index, word)
+    await env.tap_write(1, targets.TAPS, p)
+    await env.apply({FFE_CTRL: 1, CARRIER_CTRL: CARRIER_SHIFT_RESET << 4,
+                     LMS_CTRL: lms_ctrl(step_k=6, freeze=1, force_mode=2)})
+    await env.wait_not_busy()
+    await env.cycles(150)
+
+    # steady state at k = 6
+    await env.apply({LMS_CTRL: lms_ctrl(step_k=6, force_mode=2)})
+    await env.wait_not_busy()
+    await env.cycles(300)
+    before = await register_mse(env)
+
+    # soft reset with an update on the port in its first cycle
+    await env.write(CTRL, 1)
+    last_before = env.edge_cycle_now()
+    updates = env.model.statistics["updates"]
+    words_before = view_words(env.model.views[last_before])
+    await env.cycles(6)
+    first = env.history.get(last_before + 1)
+    presented = bool(first is not None and first.lms.upd_valid
+                     and (np.any(first.lms.upd_delta_i) or np.any(first.lms.upd_delta_q)))
+    await env.write(CMD, CMD_SNAPSHOT)
+    await env.cycles(6)
+    snapshot = []
+    for index in range(targets.TAPS + 1):
+        await env.write(SNAP_INDEX, index)
+        snapshot.append(await env.read(SNAP_DATA))
+    wanted = [env.model.snapshot_word(index) for index in range(targets.TAPS + 1)]
+    await env.write(CTRL, 0)
+    release = env.edge_cycle_now() + 1
+    kept = snapshot == words_before
+    env.dut._log.info(f"{name}: update with a nonzero increment on the port in the first "
+                      f"soft-reset cycle {presented}, snapshot equals the taps before the reset "
+                      f"{kept}, equals the model {snapshot == wanted}")
+    record("soft_reset_adaptation", "update in the first soft-reset cycle presented and dropped",
+           f"{presented}, {kept}", "True, True", presented and kept)
+    if not (presented and kept and snapshot == wanted):
+        failures.append("update in the soft-reset cycle")
+
+    # hold after the soft reset
+    held = env.model.statistics["held"]
+    while env.model.reset_hold:
+        await env.cycles(1)
+        assert env.cycle - release < 4 * eq.RESET_HOLD, "the hold never ended"
+    quiet = env.model.statistics["updates"] == updates
+    ended = env.cycle - release
+
+    # adaptation resumes
+    await env.cycles(300)
+    blocks_held = env.model.statistics["held"] - held
+    env.dut._log.info(f"{name}: {blocks_held} blocks held, hold ended {ended} cycles after the "
+                      f"release, taps unchanged until then {quiet}")
+    record("soft_reset_adaptation", "blocks held after the soft reset", blocks_held,
+           eq.RESET_HOLD, blocks_held == eq.RESET_HOLD)
+    if blocks_held != eq.RESET_HOLD or not quiet:
+        failures.append("hold")
+
+    after = await register_mse(env)
+    growth = mse_db(after) - mse_db(before)
+    env.dut._log.info(f"{name}: MSE register {mse_db(before):.2f} dB before the soft reset, "
+                      f"{mse_db(after):.2f} dB after the hold and 300 blocks")
+    record("soft_reset_adaptation", "MSE growth across the soft reset at k = 6",
+           f"{growth:.2f} dB", "<= 1.0 dB", growth <= 1.0)
+    if growth > 1.0:
+        failures.append("MSE growth")
+    env.background = env.idle_source()
+    await env.drain()
+    env.finish(minimum=50)
+    assert not failures, f"soft reset adaptation failed: {failures}"
+
+
+@cocotb.test(skip=SHORT)
+async def test_soft_reset_cancels_shift(dut):
+    """A guard shift that leaves in the first cycle of a soft reset is
+    cancelled: no shift on the port, no slip, and the bank keeps its taps and
+    p, read back by snapshot and compared with the model."""
+    name = "soft reset cancels shift"
+    link = make_link(SEED + sum(map(ord, name)), 600 * SYMBOLS, **REFERENCE_LINK)
+    env = EqEnv(dut, name)
+    await env.start()
+    await env.reset()
+    env.background = env.stream_source(link.codes)
+    holdoff = 64
+    await env.apply({**base_settings(link), LMS_CTRL: lms_ctrl(freeze=1, guard_en=1),
+                     GUARD_CTRL: GUARD_THRESH_MIN | holdoff << 16})
+    await env.wait_not_busy()
+    for index, word in enumerate(targets.tap_words(spike(targets.CENTRE + 2))):
+        await env.tap_write(1, index, word)
+    await env.tap_write(1, targets.TAPS, 0)
+    await env.apply({FFE_CTRL: 1})
+    await env.wait_not_busy()
+
+    # The hold-off loaded by the swap runs out first, so the decision cycle
+    # is known from the model one cycle ahead; the write's access phase is
+    # placed in that cycle, and the shift leaves in the first soft-reset cycle.
+    while env.model.hold != 1:
+        await env.cycles(1)
+        assert env.cycle < 4000, "no guard hold-off to wait for"
+    result = await env.apb.transfer(True, CTRL, 1, aligned=True)
+    env.note_write(env.edge_cycle_now(), CTRL, 1, 0xF, result.error)
+    last_before = env.edge_cycle_now()
+    words_before = view_words(env.model.views[last_before])
+    await env.cycles(8)
+    await env.write(CMD, CMD_SNAPSHOT)
+    await env.cycles(6)
+    snapshot = []
+    for index in range(targets.TAPS + 1):
+        await env.write(SNAP_INDEX, index)
+        snapshot.append(await env.read(SNAP_DATA))
+    wanted = [env.model.snapshot_word(index) for index in range(targets.TAPS + 1)]
+    await env.write(CTRL, 0)
+    await env.cycles(60)
+    slips = await env.read(SLIP_COUNT)
+    cancelled = env.model.statistics["cancelled"]
+    shifts = env.model.statistics["shifts"]
+    env.dut._log.info(f"{name}: shifts cancelled by the soft reset {cancelled}, shifts made "
+                      f"{shifts}, SLIP_COUNT {slips}, snapshot equals the taps before the reset "
+                      f"{snapshot == words_before}, equals the model {snapshot == wanted}")
+    record("soft_reset_cancels_shift", "shifts cancelled, shifts made, SLIP_COUNT",
+           f"{cancelled}, {shifts}, {slips}", "1, 0, 0", (cancelled, shifts, slips) == (1, 0, 0))
+    record("soft_reset_cancels_shift", "snapshot equals the taps before the soft reset",
+           snapshot == words_before, True, snapshot == words_before)
+    env.background = env.idle_source()
+    await env.drain()
+    env.finish(minimum=20)
+    assert cancelled == 1, "the case was not reached: no shift left in the soft-reset cycle"
+    assert shifts == 0 and slips == 0, f"{shifts} shifts and {slips} slips after the cancel"
+    assert snapshot == words_before == wanted, "the bank changed in the soft reset"
