@@ -13,9 +13,10 @@ Suites
 ------
 
 Each suite is one line of ``dv/tests/suites.tsv`` and runs at 14 and 140
-lanes. ``make test`` runs them all in parallel and records each suite's wall
-time. The 140-lane target measurements are in ``dv/tests/targets.tsv`` and
-run with ``make targets``.
+lanes, except ``loops``, which runs at 140 lanes in each build. ``make test``
+runs them all in parallel and records each suite's wall time. The 140-lane
+target measurements are in ``dv/tests/targets.tsv`` and run with
+``make targets``.
 
 .. list-table::
    :header-rows: 1
@@ -64,6 +65,17 @@ run with ``make targets``.
        lock, a power step with the AGC frozen, the 90° rotation control,
        discontinuity after a bank swap, LMS stability at k = 6 and 16, the
        four guard cases
+   * - ``lowcspr``
+     - ``bqk_top`` with ``LOW_CSPR = 1``
+     - the low-CSPR build every cycle against the chained unit models: link
+       traffic with random TREADY and ADC gaps through the interpolator and
+       decimator, the fixed latency, each reset alone under traffic, the log
+       floor, phase wrap at the seam, NCO word change, bank swap and guard
+       slips
+   * - ``loops``
+     - ``bqk_top``
+     - the AGC and carrier loops after a 3 dB intensity step at the smallest
+       and largest ``LOOP_SHIFT``, bit for bit against the model
    * - ``target`` (``make targets``)
      - ``bqk_top``
      - throughput and latency over 10,000 cycles with swaps, mode changes,
@@ -71,22 +83,160 @@ run with ``make targets``.
        convergence from preloaded 40 km taps, also from a preload 4 dB above
        steady state
 
-``make formal`` proves at 14 lanes that the output buffer never reorders,
-duplicates or loses a block outside the drop rule, holds a presented beat
-through a soft reset and never reports a slip on an older block, and that an
-apply changes the pending set and issues its tag atomically, with a soft
-reset allowed in any cycle. The same properties run as concurrent
-assertions in a random simulation.
+Coverage
+--------
 
-``make mutants`` applies each one-line fault of ``dv/mutants/mutants.tsv``
-to a copy of the RTL and runs its catching suite.
+``make coverage`` runs every 14-lane suite of both builds on Verilator,
+merges the line and cover-point data with ``verilator_coverage`` and writes
+it in lcov's format. lcov applies the exclusions and fails the target below
+90 % of the RTL's lines or of its branches. An if or else arm and a case item
+count as branches. The exclusions, each with its reason, are the lines of
+``dv/coverage_waivers.tsv``:
+
+* the package, which holds types, constants and constant functions only
+* the constant functions of the Hilbert lane and of the half-band lane,
+  which give and recode their coefficients and size their adder trees
+  during elaboration
+
+The target fails if a line of an excluded function ran.
+
+The model starts from a random state, and Verilator checks the clock edge at
+time 0 against it. The coverage build therefore switches the assertions on
+only after the design has taken one clock edge in reset, and a suite that
+never drives ``i_rst_n`` low fails.
+
+The cover points are named cover properties, bound into the register unit,
+the LMS engine, the tap bank and the output buffer in the coverage build
+only. ``make coverage`` prints the hits of each, and a cover point that is
+not hit fails the target unless it is listed as not hit, with its reason, in
+the same file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cover_mode_to_decision_directed``, ``cover_mode_to_radius_directed``
+     - an LMS mode switch each way, outside a soft reset for the second
+   * - ``cover_guard_late_phase_0`` and the three others
+     - a guard shift in each direction at each window phase, which covers
+       the skipped and the repeated symbol
+   * - ``cover_drop_with_slip``, ``cover_drop_with_pending_slip``
+     - a dropped block that carries a slip, and a further drop while that
+       slip is pending
+   * - ``cover_apply_in_soft_reset``
+     - ``CMD.APPLY`` accepted during a soft reset
+   * - ``cover_apply_while_busy``
+     - ``CMD.APPLY`` while ``APPLY_BUSY`` is set
+   * - ``cover_shadow_write_while_busy``, ``cover_shadow_write_with_tag``
+     - a shadow write while ``APPLY_BUSY`` is set, and in the cycle the tag
+       is issued
+   * - ``cover_reset_during_apply``
+     - ``i_rst_n`` during an apply
+   * - ``cover_clear_on_increment``
+     - ``CMD.CLEAR_COUNTERS`` in a cycle with a counter event
+   * - ``cover_counter_at_maximum``
+     - a counter read at ``2^32 - 1``
+   * - ``cover_w1c_on_set``
+     - a W1C write to ``IRQ_STATUS`` in the cycle a source sets the same bit
+   * - ``cover_snapshot_while_busy``
+     - ``CMD.SNAPSHOT`` while ``SNAP_BUSY`` is set
+   * - ``cover_snapshot_at_shift``, ``cover_snapshot_at_swap``
+     - a snapshot taken in the cycle of a guard shift or of a bank swap
+   * - ``cover_tap_write_active_bank``, ``cover_tap_write_while_busy``,
+       ``cover_tap_write_past_index``
+     - refused tap writes: to the active bank, while ``APPLY_BUSY`` is set,
+       and with ``TAP_INDEX.INDEX`` above 25
+   * - ``cover_forced_radius_against_switch``,
+       ``cover_forced_decision_against_switch``
+     - a forced mode while the running MSE meets the automatic rule for the
+       other mode
+   * - ``cover_thresh_below_minimum`` and the nine other clamps
+     - a write below the limit of ``GUARD_CTRL.THRESH``,
+       ``GUARD_CTRL.HOLDOFF``, ``LMS_CTRL.STEP_K`` (and above),
+       ``LOG_FLOOR`` (zero and above), both ``LOOP_SHIFT`` fields, and
+       ``CPR_CTRL.KP_SHIFT`` and ``KI_SHIFT``
+
+``CMD.APPLY`` and ``CTRL.SOFT_RST`` in one transfer cannot happen, so it has
+no cover point. A shadow write cannot complete in the cycle after the APPLY
+write, because an APB transfer takes a setup and an access cycle, so
+``cover_shadow_write_with_tag`` stays unhit in simulation. The register
+proof below covers that cycle with an unconstrained requester.
+
+Formal proofs
+-------------
+
+``make formal`` runs the proofs with SymbiYosys at 14 lanes. Every proof is
+by k-induction, so a pass holds for every cycle and not only to the depth.
+The harness keeps a model of the unit's ports, and its properties also run
+as concurrent assertions in a random simulation of the same harness
+(``make formal-sim-out``, ``formal-sim-regs`` and ``formal-sim-tag``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Properties
+     - Induction depth
+     - Cover depth
+   * - output buffer
+     - blocks leave in order, none is duplicated or lost outside the drop
+       rule, flags and TKEEP follow the block, a presented beat holds
+       through a soft reset, no slip is reported on an older block, and a
+       block waits at most 7 cycles with TREADY high before it is accepted
+       or flushed
+     - 8
+     - 24
+   * - register unit
+     - the pending set changes only with an accepted APPLY, the tag is one
+       cycle per accepted APPLY, a soft reset allowed in any cycle,
+       ``APPLY_BUSY`` and PREADY follow the specification
+     - 12
+     - 16
+   * - apply tag, whole top of each build
+     - the tag reaches every unit's ``i_apply`` at the sum of the unit
+       latencies of the design notes after the register unit issues it,
+       and returns as ``i_apply_done`` after ``T_TAG`` (45 cycles in the
+       2-sps build and 54 in the low-CSPR build), with a soft reset allowed
+       in any cycle and ``i_rst_n`` clearing every tag in flight
+     - 12
+     - none
+
+The register proof assumes that a tag returns once, and only after it left,
+and the tag proof shows that it returns exactly ``T_TAG`` cycles after it
+left. Together they give ``APPLY_BUSY`` high for ``T_TAG + 1`` cycles after
+an accepted APPLY. In the low-CSPR build the tag harness also checks the
+interpolator and the decimator. The tag harness takes several minutes to
+read the top, so it has no cover run, and its simulation counts the tags that
+return in each build, in a soft reset among them.
+
+Mutants
+-------
+
+``make mutants`` applies each one-line fault of ``dv/mutants/mutants.tsv`` to
+a copy of the RTL and runs the suite that the row names against it. The table
+holds 30 rows over the ten units, 15 of them in control logic, and the
+upsampler's rows name the ``lowcspr`` suite. These
+are deliberate test bugs, never a switch in the product. A row is killed when
+a test fails or an assertion fires, the testbench's cycle watchdog included.
+A build error or a wall-clock time-out is no kill. ``dv/mutants/draw.py``
+drew the lines with ``shuf`` and picked each fault from a fixed list of
+operators, and every row was in the table before it was run. Lines move as
+the RTL is edited, so the runner looks for a row's old text when its
+recorded line no longer holds it, and a row whose text is gone fails the run
+until it is taken out of the table.
+
+A survivor fails the run unless it is waived with a reason (two at most) or
+has an equivalence check of its own beside the table, which the runner hands
+to eqy with the RTL as gold and the mutated copy as gate. M026, the
+saturation compare of the demapper at ``LLR_MAX``, survives the equalizer
+suite and is proved equivalent at 2 lanes, where the compare is the same for
+every symbol.
 
 Not yet covered
 ---------------
 
-* The low-CSPR build. Its upsampler and decimator are not built, so the
-  6 dB CSPR accuracy run, the 280-lane carrier estimate check (DR-7) and the
-  Hilbert constants at 4 samples per symbol are planned only.
 * LMS stability and convergence at 6 dB CSPR.
-* ``make coverage`` holds line and branch coverage of the 14-lane suites
-  at 90 % or more, but it is not part of ``make ci`` yet.
+* The cover points that ``dv/coverage_waivers.tsv`` lists as not hit: a
+  snapshot in the cycle of a guard shift or of a bank swap, ``CMD.SNAPSHOT``
+  while ``SNAP_BUSY`` is set, and a counter at ``2^32 - 1``.

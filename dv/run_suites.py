@@ -28,7 +28,9 @@ COCOTB_STARTED = re.compile(r"Initialized cocotb")
 
 # VERILATOR FLOW
 # Line coverage also counts each if and else arm and each case item, which
-# verilator_coverage reports as branches.
+# verilator_coverage reports as branches. The cover points and the assertion
+# start after the first reset are bound in from COVERAGE_BIND.
+COVERAGE_BIND = ROOT / "dv" / "coverage_bind.sv"
 VERILATOR_OPTIONS = [
     "--cc",
     "--exe",
@@ -42,6 +44,7 @@ VERILATOR_OPTIONS = [
     "1ns/1ps",
     "--assert",
     "--coverage-line",
+    "--coverage-user",
     "--x-assign",
     "unique",
     "--x-initial",
@@ -62,9 +65,6 @@ VERILATOR_TIME_UNITS_PER_NS = 1000
 # Assertion messages are counted by the runner, so the model must not stop at
 # the first one.
 VERILATOR_ERROR_LIMIT = 100000
-# Assertion failures at time 0 are listed but do not fail a test. Verilator
-# checks the first clock edge against the random initial state, before a test
-# has driven i_rst_n low.
 
 print_lock = threading.Lock()
 
@@ -345,7 +345,6 @@ def run_suite(suite, options, base_env, models=None):
         units_per_ns = float(base_env["SIM_TIME_UNITS_PER_NS"])
     lines = log_text.splitlines()
     error_times = []
-    ignored = 0
     for number, line in enumerate(lines):
         if error_regex.search(line):
             when = None
@@ -354,10 +353,6 @@ def run_suite(suite, options, base_env, models=None):
                 if found:
                     when = float(found.group(1))
                     break
-            if options.coverage and when == 0:
-                result.notes.append("ignored before the first reset: " + line.strip())
-                ignored += 1
-                continue
             error_times.append(when)
             result.notes.append(line.strip())
 
@@ -381,7 +376,7 @@ def run_suite(suite, options, base_env, models=None):
     if unplaced:
         result.failures += 1
         result.failed_tests.append(f"({unplaced} simulator errors outside any test)")
-    if exit_code != 0 and not error_times and not ignored and not result.failed_tests:
+    if exit_code != 0 and not error_times and not result.failed_tests:
         result.failures += 1
         result.failed_tests.append(f"(simulator exit {exit_code})")
     if options.coverage and not (work / "coverage.dat").is_file():
@@ -469,6 +464,7 @@ def build_model(build, suite, options, env, make_jobs):
         + [f"-G{name}={value}" for name, value in suite.parameters]
         + ["-LDFLAGS", f"-Wl,-rpath,{cocotb_lib} -L{cocotb_lib} -lcocotbvpi_verilator"]
         + [str(ROOT / "dv" / "coverage.vlt"), str(main_file), "-f", str(file_list)]
+        + [str(COVERAGE_BIND)]
     )
     start = time.monotonic()
     with open(log_path, "w") as log:

@@ -32,6 +32,10 @@ module bqk_out_formal
   localparam int unsigned DEPTH = 8;
   localparam int unsigned PTR_W = 3;
   localparam int unsigned OCCUPANCY_W = 4;
+  localparam int unsigned AGE_W = 4;
+
+  // A block waits at most this many cycles with TREADY high before it leaves
+  localparam logic [AGE_W-1:0] PROGRESS_BOUND = AGE_W'(DEPTH - 1);
 
   localparam logic [TKEEP_W-1:0] TKEEP_QAM16 = TKEEP_W'((1 << KEEP_QAM16) - 1);
   localparam logic [TKEEP_W-1:0] TKEEP_QAM64 = TKEEP_W'((1 << KEEP_QAM64) - 1);
@@ -79,6 +83,7 @@ module bqk_out_formal
   // Every slot gets its own number, valid or not, so a block that should
   // have been dropped or flushed cannot pass for a later one.
   entry_t                   queue                                           [DEPTH];
+  logic   [      AGE_W-1:0] age                                             [DEPTH];
   logic   [      PTR_W-1:0] head;
   logic   [OCCUPANCY_W-1:0] count;
   logic                     fresh;  // newest entry written at the last edge
@@ -118,6 +123,17 @@ module bqk_out_formal
       slot_seq <= i_seq_start;
     end else begin
       slot_seq <= slot_seq + 1'b1;
+    end
+  end
+
+  // Ages run in every slot, and a write starts its own slot from zero
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      if (write && PTR_W'(slot) == PTR_W'(head + count)) begin
+        age[slot] <= '0;
+      end else if (i_tready && age[slot] != '1) begin
+        age[slot] <= age[slot] + 1'b1;
+      end
     end
   end
 
@@ -238,10 +254,23 @@ module bqk_out_formal
 
   for (genvar position = 0; position < DEPTH; position++) begin : g_lemma
     entry_t                model_entry;
+    logic   [   AGE_W-1:0] model_age;
     logic   [LLR_BITS+2:0] stored;
 
     assign model_entry = queue[PTR_W'(head+position)];
+    assign model_age = age[PTR_W'(head+position)];
     assign stored = dut.u_ram.g_flops.mem[PTR_W'(dut.head_r+position)];
+
+    // A block further back has waited less, by at least its distance
+    always @(posedge i_clk) begin
+      if (started && past_rst_n && OCCUPANCY_W'(position) < count) begin
+        out_progress : assert (model_age <= PROGRESS_BOUND);
+        lemma_age : assert ({1'b0, model_age} + (AGE_W + 1)'(position) <= {1'b0, PROGRESS_BOUND});
+        if (fresh && OCCUPANCY_W'(position) == count - 1'b1) begin
+          lemma_fresh_age : assert (model_age == '0);
+        end
+      end
+    end
 
     always @(posedge i_clk) begin
       if (started && past_rst_n && OCCUPANCY_W'(position) < count) begin
@@ -297,6 +326,13 @@ module bqk_out_formal
   out_drop :
   assert property (disable iff (!i_rst_n) ##1 drop == $past(i_rst_n && arrive && full))
   else $error("formal out: drop pulse disagrees with the queue model");
+
+  for (genvar position = 0; position < DEPTH; position++) begin : g_progress
+    out_progress :
+    assert property (disable iff (!i_rst_n)
+        OCCUPANCY_W'(position) < count |-> age[PTR_W'(head+position)] <= PROGRESS_BOUND)
+    else $error("formal out: a block waited past the bound with TREADY high");
+  end
 
 `endif
 

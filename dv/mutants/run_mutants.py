@@ -2,6 +2,7 @@
 import argparse
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -27,6 +28,30 @@ def read_rows():
     return rows
 
 
+# LOCATING THE OLD TEXT
+# Lines move while the RTL is edited, so the old text is searched for when the
+# recorded line no longer holds it, ignoring comments and spacing. Of several
+# matches the nearest to the recorded line is taken, and a tie is an error.
+def normalized(text):
+    return " ".join(re.sub(r"//.*", "", text).split())
+
+
+def locate(lines, row):
+    """Return (index, note), with index None when the old text is gone."""
+    recorded = int(row["line"]) - 1
+    if recorded < len(lines) and lines[recorded].strip() == row["old"]:
+        return recorded, ""
+    wanted = normalized(row["old"])
+    matches = [index for index, text in enumerate(lines) if normalized(text) == wanted]
+    if not matches:
+        return None, f"{row['file']} no longer holds the old text"
+    distances = sorted(abs(index - recorded) for index in matches)
+    if len(distances) > 1 and distances[0] == distances[1]:
+        return None, f"{row['file']}: old text found at equal distance from line {row['line']}"
+    index = min(matches, key=lambda index: abs(index - recorded))
+    return index, f"line {row['line']} is now {index + 1}"
+
+
 def run_one(row, options):
     """Return (outcome, detail) for one mutant."""
     work = options.build / row["id"]
@@ -42,9 +67,9 @@ def run_one(row, options):
     if not target.is_file():
         return "line gone", f"{row['file']} is missing"
     lines = target.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone", f"{row['file']}:{row['line']} no longer holds the old text"
+    index, moved = locate(lines, row)
+    if index is None:
+        return "line gone", moved
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines))
@@ -76,11 +101,30 @@ def run_one(row, options):
     with open(summary) as handle:
         result = next(csv.DictReader(handle, delimiter="\t"))
     status = result["status"]
+    where = f", {moved}" if moved else ""
     if status == "fail":
-        return "killed", f"{result['failures']} of {result['tests']} tests failed"
+        return "killed", f"{result['failures']} of {result['tests']} tests failed{where}"
     if status == "pass":
-        return "survived", f"{result['tests']} tests passed"
-    return status, f"see {work / 'test'}"
+        return survived(row, rtl_copy, work), f"{result['tests']} tests passed{where}"
+    return status, f"see {work / 'test'}{where}"
+
+
+# EQUIVALENCE
+# A survivor with its own equivalence check (ID.eqy) is proved equal to the
+# RTL by eqy, with {gold} and {gate} standing for the two rtl folders.
+def survived(row, rtl_copy, work):
+    template = HERE / f"{row['id']}.eqy"
+    if not template.is_file():
+        return "survived"
+    if shutil.which("eqy") is None:
+        return "survived, equivalence not proved (eqy is not installed)"
+    config = work / "equivalence.eqy"
+    text = template.read_text().replace("{gold}", str(ROOT / "rtl")).replace("{gate}", str(rtl_copy))
+    config.write_text(text)
+    with open(work / "eqy.log", "w") as log:
+        done = subprocess.run(["eqy", "-f", str(config)], cwd=work, stdout=log, stderr=subprocess.STDOUT)
+    passed = done.returncode == 0 and "Successfully proved designs equivalent" in (work / "eqy.log").read_text()
+    return "survived, proved equivalent" if passed else "survived, equivalence not proved"
 
 
 def main():
@@ -133,14 +177,15 @@ def main():
         waived = row["status"].startswith("waived")
         if outcome == "survived" and waived:
             outcome = "survived, waived"
-        elif outcome != "killed":
+        elif outcome not in ("killed", "survived, proved equivalent"):
             failed.append(row["id"])
         lines.append("\t".join([row["id"], row["unit"], row["kind"], row["suite"], outcome, detail]))
     (options.build / "summary.tsv").write_text("\n".join(lines) + "\n")
     for line in lines:
         print(line)
     killed = sum(1 for outcome, _ in outcomes if outcome == "killed")
-    print(f"{killed} of {len(rows)} mutants killed")
+    proved = sum(1 for outcome, _ in outcomes if outcome == "survived, proved equivalent")
+    print(f"{killed} of {len(rows)} mutants killed, {proved} proved equivalent")
     if failed:
         print("FAILED: " + ", ".join(failed))
         return 1

@@ -1,0 +1,356 @@
+// ASSERTION START
+// The model checks the clock edge at time 0 against its random initial
+// state, before a test has driven i_rst_n low. Assertions are therefore
+// switched off until the design has taken one clock edge in reset.
+module bqk_assert_start (
+    input logic i_clk,
+    input logic i_rst_n
+);
+
+  logic reset_seen = 1'b0;
+  logic enabled = 1'b0;
+
+  initial $assertoff;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  always @(negedge i_clk) begin
+    if (reset_seen && !enabled) begin
+      $asserton;
+      enabled <= 1'b1;
+    end
+  end
+
+  final begin
+    if (!enabled) begin
+      $error("coverage: i_rst_n was never low, so no assertion was checked");
+    end
+  end
+
+endmodule
+
+// REGISTER UNIT COVER POINTS
+// The register unit sees every APB request and every event source, so the
+// request collisions of the interface specification are covered here.
+module bqk_regs_cover
+  import bqk_pkg::*;
+(
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic                  i_psel,
+    input logic                  i_penable,
+    input logic                  i_pwrite,
+    input logic [APB_ADDR_W-1:0] i_paddr,
+    input logic [APB_DATA_W-1:0] i_pwdata,
+    input logic [           3:0] i_pstrb,
+    input logic [APB_DATA_W-1:0] o_prdata,
+    input logic                  o_pready,
+    input logic                  o_pslverr,
+    input logic                  o_soft_rst,
+    input logic                  o_apply,
+    input logic                  i_apply_done,
+    input logic                  i_active_bank,
+    input logic                  i_snap_done,
+    input logic                  i_count_event,
+    input logic [           6:0] i_irq_source,
+    input logic                  i_dd_mode
+);
+
+  // ADDRESSES
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CMD = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW_FIRST = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW_LAST = 12'h148;
+  localparam logic [APB_ADDR_W-1:0] ADDR_AGC_CTRL = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOG_FLOOR = 12'h10C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CARRIER_CTRL = 12'h110;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LMS_CTRL = 12'h130;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GUARD_CTRL = 12'h13C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CPR_CTRL = 12'h140;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TAP_INDEX = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TAP_WDATA = 12'h204;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNT_FIRST = 12'h300;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNT_LAST = 12'h314;
+  localparam int unsigned LAST_TAP_INDEX = 25;
+
+  // DECODE
+  logic                  access;
+  logic                  write;
+  logic [APB_ADDR_W-1:0] word;
+  logic                  cmd_write;
+  logic                  apply_request;
+  logic                  snap_request;
+  logic                  clear_request;
+  logic                  shadow_write;
+  logic                  tap_write;
+
+  assign access = i_rst_n && i_psel && i_penable && o_pready;
+  assign write = access && i_pwrite;
+  assign word = {i_paddr[APB_ADDR_W-1:2], 2'b00};
+  assign cmd_write = write && word == ADDR_CMD && i_pstrb[0];
+  assign apply_request = cmd_write && i_pwdata[0];
+  assign snap_request = cmd_write && i_pwdata[1];
+  assign clear_request = cmd_write && i_pwdata[2];
+  assign shadow_write = write && word >= ADDR_SHADOW_FIRST && word <= ADDR_SHADOW_LAST;
+  assign tap_write = write && word == ADDR_TAP_WDATA;
+
+  // Smallest KI_SHIFT for the KP_SHIFT of the same write
+  logic [5:0] ki_minimum;
+
+  assign ki_minimum = (i_pwdata[3:0] + 6'd4 > 6'd8) ? i_pwdata[3:0] + 6'd4 : 6'd8;
+
+  // BUSY AND TAP INDEX MODELS
+  logic       apply_busy;
+  logic       apply_busy_r;
+  logic       snap_busy_r;
+  logic [4:0] tap_index_r;
+  logic       tap_bank_r;
+
+  assign apply_busy = apply_busy_r || o_apply;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apply_busy_r <= 1'b0;
+      snap_busy_r  <= 1'b0;
+      tap_index_r  <= '0;
+      tap_bank_r   <= 1'b0;
+    end else begin
+      apply_busy_r <= apply_busy && !i_apply_done;
+      if (i_snap_done) begin
+        snap_busy_r <= 1'b0;
+      end else if (snap_request) begin
+        snap_busy_r <= 1'b1;
+      end
+      if (write && word == ADDR_TAP_INDEX && i_pstrb[0]) begin
+        tap_index_r <= i_pwdata[4:0];
+      end
+      if (write && word == ADDR_TAP_INDEX && i_pstrb[1]) begin
+        tap_bank_r <= i_pwdata[8];
+      end
+    end
+  end
+
+  // COLLISIONS
+  cover_apply_while_busy :
+  cover property (@(posedge i_clk) apply_request && apply_busy);
+
+  cover_shadow_write_while_busy :
+  cover property (@(posedge i_clk) shadow_write && apply_busy_r && !o_apply);
+
+  cover_shadow_write_with_tag :
+  cover property (@(posedge i_clk) shadow_write && o_apply);
+
+  cover_apply_in_soft_reset :
+  cover property (@(posedge i_clk) apply_request && !apply_busy && o_soft_rst);
+
+  cover_reset_during_apply :
+  cover property (@(posedge i_clk) !i_rst_n && apply_busy_r);
+
+  cover_clear_on_increment :
+  cover property (@(posedge i_clk) clear_request && i_count_event);
+
+  cover_counter_at_maximum :
+  cover property (@(posedge i_clk) access && !i_pwrite && word >= ADDR_COUNT_FIRST
+                  && word <= ADDR_COUNT_LAST && o_prdata == '1);
+
+  cover_w1c_on_set :
+  cover property (@(posedge i_clk) write && word == ADDR_IRQ_STATUS && i_pstrb[0]
+                  && (i_pwdata[6:0] & i_irq_source) != '0);
+
+  cover_snapshot_while_busy :
+  cover property (@(posedge i_clk) snap_request && snap_busy_r && !i_snap_done);
+
+  cover_tap_write_active_bank :
+  cover property (@(posedge i_clk) tap_write && !apply_busy && tap_bank_r == i_active_bank);
+
+  cover_tap_write_while_busy :
+  cover property (@(posedge i_clk) tap_write && apply_busy);
+
+  cover_tap_write_past_index :
+  cover property (@(posedge i_clk) tap_write && tap_index_r > 5'(LAST_TAP_INDEX));
+
+  // WRITE CLAMPS
+  cover_thresh_below_minimum :
+  cover property (@(posedge i_clk) write && word == ADDR_GUARD_CTRL && i_pstrb[0] && i_pwdata[7:0] < 8'd48);
+
+  cover_holdoff_below_minimum :
+  cover property (@(posedge i_clk) write && word == ADDR_GUARD_CTRL && i_pstrb[2]
+                  && i_pwdata[23:16] < 8'(D_LMS));
+
+  cover_step_below_minimum :
+  cover property (@(posedge i_clk) write && word == ADDR_LMS_CTRL && i_pstrb[0] && i_pwdata[4:0] < 5'd6);
+
+  cover_step_above_maximum :
+  cover property (@(posedge i_clk) write && word == ADDR_LMS_CTRL && i_pstrb[0] && i_pwdata[4:0] > 5'd16);
+
+  cover_agc_shift_below_minimum :
+  cover property (@(posedge i_clk) write && word == ADDR_AGC_CTRL && i_pstrb[0] && i_pwdata[7:4] < 4'd3);
+
+  cover_carrier_shift_below_minimum :
+  cover property (@(posedge i_clk) write && word == ADDR_CARRIER_CTRL && i_pstrb[0] && i_pwdata[7:4] < 4'd2);
+
+  cover_kp_shift_below_minimum :
+  cover property (@(posedge i_clk) write && word == ADDR_CPR_CTRL && i_pstrb[0] && i_pwdata[3:0] < 4'd3);
+
+  cover_ki_shift_below_minimum :
+  cover property (@(posedge i_clk) write && word == ADDR_CPR_CTRL && i_pstrb[1:0] == 2'b11
+                  && i_pwdata[3:0] >= 4'd3 && {1'b0, i_pwdata[12:8]} < ki_minimum);
+
+  cover_floor_zero :
+  cover property (@(posedge i_clk) write && word == ADDR_LOG_FLOOR && i_pstrb[1:0] == 2'b11
+                  && i_pwdata[11:0] == '0);
+
+  cover_floor_above_maximum :
+  cover property (@(posedge i_clk) write && word == ADDR_LOG_FLOOR && i_pstrb[1:0] == 2'b11
+                  && i_pwdata[11:0] > 12'd2047);
+
+  // MODE SWITCHES
+  cover_mode_to_decision_directed :
+  cover property (@(posedge i_clk) i_rst_n && $rose(i_dd_mode));
+
+  cover_mode_to_radius_directed :
+  cover property (@(posedge i_clk) i_rst_n && !o_soft_rst && $fell(i_dd_mode));
+
+endmodule
+
+// LMS COVER POINTS
+// An automatic switch that a forced mode holds off is seen as the switch
+// condition on the running MSE while the other mode is forced.
+module bqk_lms_cover
+  import bqk_pkg::*;
+(
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 i_valid,
+    input logic     [MSE_W-1:0] i_mse,
+    input lms_cfg_t             i_cfg,
+    input logic                 o_dd_mode
+);
+
+  localparam logic [1:0] FORCE_RADIUS = 2'd1;
+  localparam logic [1:0] FORCE_DECISION = 2'd2;
+
+  cover_forced_radius_against_switch :
+  cover property (@(posedge i_clk) i_rst_n && i_valid && i_cfg.force_mode == FORCE_RADIUS
+                  && !o_dd_mode && i_mse < i_cfg.mse_enter);
+
+  cover_forced_decision_against_switch :
+  cover property (@(posedge i_clk) i_rst_n && i_valid && i_cfg.force_mode == FORCE_DECISION
+                  && o_dd_mode && i_mse > i_cfg.mse_exit);
+
+endmodule
+
+// TAP BANK COVER POINTS
+module bqk_tap_bank_cover
+  import bqk_pkg::*;
+(
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input logic     i_apply,
+    input ffe_cfg_t i_cfg,
+    input logic     i_shift_valid,
+    input logic     i_shift_dir,
+    input logic     i_snap_req,
+    input logic     o_active_bank,
+    input logic     o_tap_p
+);
+
+  logic shift;
+
+  assign shift = i_rst_n && i_shift_valid;
+
+  // GUARD SHIFTS
+  cover_guard_late_phase_0 :
+  cover property (@(posedge i_clk) shift && !i_shift_dir && !o_tap_p);
+  cover_guard_late_phase_1 :
+  cover property (@(posedge i_clk) shift && !i_shift_dir && o_tap_p);
+  cover_guard_early_phase_0 :
+  cover property (@(posedge i_clk) shift && i_shift_dir && !o_tap_p);
+  cover_guard_early_phase_1 :
+  cover property (@(posedge i_clk) shift && i_shift_dir && o_tap_p);
+
+  // SNAPSHOT AT A BOUNDARY
+  // The snapshot copies the taps of the first cycle of the request level.
+  cover_snapshot_at_shift :
+  cover property (@(posedge i_clk) $rose(i_snap_req) && shift);
+
+  cover_snapshot_at_swap :
+  cover property (@(posedge i_clk) i_rst_n && $rose(
+      i_snap_req
+  ) && i_apply && i_cfg.bank_sel != o_active_bank);
+
+endmodule
+
+// OUTPUT BUFFER COVER POINTS
+module bqk_out_cover (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_soft_rst,
+    input logic i_valid,
+    input logic i_slip,
+    input logic o_drop
+);
+
+  logic arrive_r;
+  logic arrive_slip_r;
+  logic dropped_slip_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrive_r <= 1'b0;
+      arrive_slip_r <= 1'b0;
+      dropped_slip_r <= 1'b0;
+    end else begin
+      arrive_r <= i_valid && !i_soft_rst;
+      arrive_slip_r <= i_valid && !i_soft_rst && i_slip;
+      if (i_soft_rst || (arrive_r && !o_drop)) begin
+        dropped_slip_r <= 1'b0;
+      end else if (o_drop && arrive_slip_r) begin
+        dropped_slip_r <= 1'b1;
+      end
+    end
+  end
+
+  cover_drop_with_slip :
+  cover property (@(posedge i_clk) i_rst_n && o_drop && arrive_slip_r);
+
+  cover_drop_with_pending_slip :
+  cover property (@(posedge i_clk) i_rst_n && o_drop && dropped_slip_r);
+
+endmodule
+
+// BINDINGS
+bind bqk_top bqk_assert_start u_assert_start (.*);
+bind bqk_hilbert bqk_assert_start u_assert_start (.*);
+bind bqk_out bqk_assert_start u_assert_start (.*);
+
+bind bqk_regs bqk_regs_cover u_cover (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_psel(i_psel),
+    .i_penable(i_penable),
+    .i_pwrite(i_pwrite),
+    .i_paddr(i_paddr),
+    .i_pwdata(i_pwdata),
+    .i_pstrb(i_pstrb),
+    .o_prdata(o_prdata),
+    .o_pready(o_pready),
+    .o_pslverr(o_pslverr),
+    .o_soft_rst(o_soft_rst),
+    .o_apply(o_apply),
+    .i_apply_done(i_apply_done),
+    .i_active_bank(i_active_bank),
+    .i_snap_done(i_snap_done),
+    .i_count_event(|i_clip_count || |i_floor_count || i_lost_valid || i_drop || i_slip || i_mode_change),
+    .i_irq_source({1'b0, i_mode_change, i_tap_sat, i_snap_done, i_slip, i_drop, i_lost_valid}),
+    .i_dd_mode(i_dd_mode)
+);
+
+bind bqk_lms bqk_lms_cover u_cover (.*);
+bind bqk_tap_bank bqk_tap_bank_cover u_cover (.*);
+bind bqk_out bqk_out_cover u_cover (.*);
