@@ -319,6 +319,7 @@ When requests meet on one register or resource the outcome is:
      - ignored, the pending set is unchanged, ``IRQ_STATUS.APPLY_IGNORED``
        is set
    * - shadow write while ``APPLY_BUSY`` is set, or in the cycle the tag is
+       issued
      - only the shadow changes, the pending set keeps the values copied at
        the APPLY
    * - ``CMD.APPLY`` during a soft reset
