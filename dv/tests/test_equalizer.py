@@ -812,3 +812,252 @@ async def test_soft_reset_under_traffic(dut):
     env.background = env.idle_source()
     await env.drain()
     env.finish(minimum=50)
+
+
+# SNAPSHOT AT BOUNDARIES
+class SnapshotMonitor:
+    """Records o_snap_req of the register unit and the model's o_snap_done
+    every cycle, and the model boundaries that held a snapshot together with a
+    swap or a guard shift. SNAP_BUSY follows the rule of the register notes."""
+
+    def __init__(self, env):
+        self.env = env
+        self.request = env.dut.u_regs.o_snap_req
+        self.seen = {}
+        self.done = {}
+        self.commands = []  # access cycles of CMD.SNAPSHOT
+        self.shifts = []
+        self.landed = {"swap": [], "shift": []}
+        env.observers.append(self.observe)
+
+    def observe(self, cycle, entry, rst_n, data):
+        self.seen[cycle] = self.env.read_bit(self.request)
+        want = self.env.history.get(cycle)
+        self.done[cycle] = int(want.bank.snap_done) if want is not None else 0
+        events = self.env.model.bank_events.get(cycle - 1, {})
+        if events.get("shift"):
+            self.shifts.append(cycle - 1)
+        if events.get("snap"):
+            for kind in ("swap", "shift"):
+                if events.get(kind):
+                    self.landed[kind].append(cycle - 1)
+
+    def busy(self, last):
+        level = {}
+        busy = 0
+        commands = set(self.commands)
+        for cycle in range(min(self.seen), last + 1):
+            level[cycle] = busy
+            following = busy and not self.done.get(cycle, 0)
+            if cycle in commands and not busy:
+                following = 1
+            busy = int(following)
+        return level
+
+    def irq_source(self, first, last):
+        level = self.busy(last)
+        return int(any(self.done.get(cycle, 0) and level[cycle] for cycle in range(first, last + 1)))
+
+    def request_errors(self):
+        last = max(self.seen)
+        level = self.busy(last)
+        return [(cycle, self.seen[cycle], level[cycle]) for cycle in sorted(self.seen)
+                if self.seen[cycle] != level[cycle]]
+
+
+async def snapshot_command(env, monitor, edge=None):
+    """CMD.SNAPSHOT, started just after clock edge ``edge`` when it is given
+    so that the access cycle is ``edge + 2``. Returns the access cycle and
+    whether SNAP_BUSY was set in it."""
+    if edge is None:
+        result = await env.apb.transfer(True, rm.CMD, rm.CMD_SNAPSHOT)
+    else:
+        assert env.edge_cycle_now() <= edge, \
+            f"edge {edge} for the snapshot is already past (now {env.edge_cycle_now()})"
+        while env.edge_cycle_now() < edge:
+            await RisingEdge(env.dut.i_clk)
+        result = await env.apb.transfer(True, rm.CMD, rm.CMD_SNAPSHOT, aligned=True)
+    cycle = env.edge_cycle_now()
+    assert not result.error, "CMD.SNAPSHOT got PSLVERR"
+    if edge is not None:
+        assert cycle == edge + 2, f"snapshot access in cycle {cycle}, aimed at {edge + 2}"
+    busy = monitor.busy(cycle)[cycle]
+    monitor.commands.append(cycle)
+
+    # An ignored command must not reach the model, whose tap bank sees only
+    # the accepted requests.
+    if not busy:
+        env.note_write(cycle, rm.CMD, rm.CMD_SNAPSHOT, 0xF, False)
+    return cycle, busy
+
+
+async def snapshot_readback(env, label):
+    wrong = []
+    for index in range(32):
+        await env.write(rm.SNAP_INDEX, index)
+        seen = await env.read(rm.SNAP_DATA)
+        want = env.model.snapshot_word(index) if index <= 25 else 0
+        if seen != want:
+            wrong.append((label, index, hex(seen), hex(want)))
+    return wrong
+
+
+async def snapshot_status(env, monitor, since):
+    """STATUS.SNAP_BUSY and IRQ_STATUS.SNAP_DONE against the busy rule; the
+    IRQ bit is cleared after the read. ``since`` is the cycle of the last clear."""
+    status = await env.read(rm.STATUS)
+    cycle = env.edge_cycle_now()
+    want_busy = monitor.busy(cycle)[cycle]
+    irq = await env.read(rm.IRQ_STATUS)
+    read = env.edge_cycle_now()
+    want_done = monitor.irq_source(since, read - 1)
+    clear = None
+    if irq:
+        await env.write(rm.IRQ_STATUS, irq)
+        clear = env.edge_cycle_now()
+    wrong = []
+    if bool(status & rm.STATUS_SNAP_BUSY) != bool(want_busy):
+        wrong.append(f"STATUS.SNAP_BUSY {int(bool(status & rm.STATUS_SNAP_BUSY))} in cycle "
+                     f"{cycle}, expected {want_busy}")
+    if (irq >> rm.IRQ_SNAP_DONE & 1) != want_done:
+        wrong.append(f"IRQ_STATUS.SNAP_DONE {irq >> rm.IRQ_SNAP_DONE & 1} in cycle {read}, "
+                     f"expected {want_done}")
+    return wrong, clear if clear is not None else since
+
+
+@cocotb.test()
+async def test_snapshot_at_swap(dut):
+    """CMD.SNAPSHOT aimed at the block where an apply swaps the banks and at
+    the blocks either side of it; the snapshot, SNAP_BUSY and SNAP_DONE
+    against the model."""
+    env = await link_env(dut, "snapshot at swap", 1500 * SYMBOLS)
+    monitor = SnapshotMonitor(env)
+    await env.cycles(60)
+    assert env.tag_latency is not None, "the apply tag never reached the NCO output"
+    rng = np.random.default_rng(SEED + 40)
+    wrong = []
+    status_errors = []
+    since = env.edge_cycle_now()
+    bank = 1
+    for offset in (-1, 0, 1):
+        taps = np.zeros(eq.TAPS, dtype=complex)
+        taps[eq.CENTRE] = 10.0
+        taps += rng.uniform(-0.3, 0.3, eq.TAPS) + 1j * rng.uniform(-0.3, 0.3, eq.TAPS)
+        await env.wait_not_busy()
+        await env.load_bank(bank, taps, p=offset & 1)
+        await env.apply({rm.FFE_CTRL: bank})
+
+        # request in the swap block plus offset
+        swap = env.apply_cycle + 1 + env.tag_latency
+        await snapshot_command(env, monitor, edge=swap + offset - 3)
+        await env.cycles(6)
+        errors, since = await snapshot_status(env, monitor, since)
+        status_errors += errors
+        wrong += await snapshot_readback(env, f"offset {offset}")
+        bank ^= 1
+
+    env.background = env.idle_source()
+    await env.drain()
+    requests = monitor.request_errors()
+    dut._log.info(f"snapshots with a swap in the model at cycles {monitor.landed['swap']}")
+    env.finish(minimum=20)
+    assert env.model.statistics["swaps"] == 3, "the model did not swap at every apply"
+    assert monitor.landed["swap"], "no snapshot request fell in the block of a swap"
+    assert not requests, f"o_snap_req differs (cycle, seen, expected): {requests[:8]}"
+    assert not status_errors, "; ".join(status_errors)
+    assert not wrong, f"SNAP_DATA differs (case, index, seen, expected): {wrong}"
+
+
+@cocotb.test()
+async def test_snapshot_at_shift(dut):
+    """CMD.SNAPSHOT aimed at the block of a guard shift and at the blocks
+    either side, with frozen taps and a long hold-off so the shifts come
+    HOLDOFF + 1 cycles apart."""
+    holdoff = 200
+    env = await link_env(dut, "snapshot at shift", 1500 * SYMBOLS,
+                         settings={rm.LMS_CTRL: lms_ctrl(freeze=1, guard=1),
+                                   rm.GUARD_CTRL: holdoff << 16 | 64})
+    monitor = SnapshotMonitor(env)
+    await env.cycles(30)
+    since = env.edge_cycle_now()
+
+    # spike seven taps late, so several shifts follow
+    taps = np.zeros(eq.TAPS, dtype=complex)
+    taps[eq.CENTRE + 7] = 10.5
+    await env.wait_not_busy()
+    await env.load_bank(1, taps, p=0)
+    await env.apply({rm.FFE_CTRL: 1})
+    for _ in range(400):
+        if monitor.shifts:
+            break
+        await env.cycles(1)
+    assert monitor.shifts, "the model made no guard shift"
+
+    wrong = []
+    status_errors = []
+    for offset in (-1, 0, 1):
+        last = monitor.shifts[-1]
+        count = len(monitor.shifts)
+        await snapshot_command(env, monitor, edge=last + holdoff + 1 + offset - 3)
+        await env.cycles(6)
+        errors, since = await snapshot_status(env, monitor, since)
+        status_errors += errors
+        wrong += await snapshot_readback(env, f"offset {offset}")
+        for _ in range(holdoff + 10):
+            if len(monitor.shifts) > count:
+                break
+            await env.cycles(1)
+        assert len(monitor.shifts) > count, "the model made no further guard shift"
+
+    env.background = env.idle_source()
+    await env.drain()
+    requests = monitor.request_errors()
+    dut._log.info(f"guard shifts in the model at cycles {monitor.shifts}, snapshots with a "
+                  f"shift at {monitor.landed['shift']}")
+    env.finish(minimum=20)
+    assert monitor.landed["shift"], "no snapshot request fell in the block of a guard shift"
+    assert not requests, f"o_snap_req differs (cycle, seen, expected): {requests[:8]}"
+    assert not status_errors, "; ".join(status_errors)
+    assert not wrong, f"SNAP_DATA differs (case, index, seen, expected): {wrong}"
+
+
+@cocotb.test()
+async def test_snapshot_while_busy(dut):
+    """CMD.SNAPSHOT written again two and three cycles after an accepted one,
+    while SNAP_BUSY is set, with the taps adapting: the second command is
+    ignored, and one snapshot and one SNAP_DONE result."""
+    env = await link_env(dut, "snapshot while busy", 1200 * SYMBOLS)
+    monitor = SnapshotMonitor(env)
+    await env.cycles(80)
+    since = env.edge_cycle_now()
+    wrong = []
+    status_errors = []
+    ignored = []
+    for gap in (2, 3):
+        first, busy = await snapshot_command(env, monitor)
+        assert not busy, "SNAP_BUSY set before the first command"
+        second, busy = await snapshot_command(env, monitor, edge=first + gap - 2)
+        ignored.append((second - first, busy))
+        await env.cycles(6)
+        errors, since = await snapshot_status(env, monitor, since)
+        status_errors += errors
+        wrong += await snapshot_readback(env, f"gap {gap}")
+
+    # SNAP_BUSY read in the busy window
+    first, busy = await snapshot_command(env, monitor)
+    errors, since = await snapshot_status(env, monitor, since)
+    status_errors += errors
+    await env.cycles(6)
+    errors, since = await snapshot_status(env, monitor, since)
+    status_errors += errors
+    wrong += await snapshot_readback(env, "status read")
+
+    env.background = env.idle_source()
+    await env.drain()
+    requests = monitor.request_errors()
+    dut._log.info(f"second commands (gap, ignored): {ignored}")
+    env.finish(minimum=20)
+    assert all(busy for _, busy in ignored), "a second command fell outside SNAP_BUSY"
+    assert not requests, f"o_snap_req differs (cycle, seen, expected): {requests[:8]}"
+    assert not status_errors, "; ".join(status_errors)
+    assert not wrong, f"SNAP_DATA differs (case, index, seen, expected): {wrong}"
