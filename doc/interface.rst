@@ -191,10 +191,12 @@ the Gray mapping in the demapper notes. An LLR is a signed 5-bit value of
 
 The phase tracker locks to the constellation at one of four angles 90
 degrees apart, and no detector can tell them apart. Firmware steps
-``DEMAP_CTRL.ROTATION`` (with an APPLY) until its FEC frame locks. Bits above the last LLR are zero, and
-``o_tkeep`` is high for every byte that holds at least one LLR bit
-(``ceil(20·SYMBOLS/8)`` bytes for 16-QAM, ``ceil(30·SYMBOLS/8)`` for
-64-QAM).
+``DEMAP_CTRL.ROTATION`` (with an APPLY) until its FEC frame locks.
+
+Bits above the last LLR are zero, and ``o_tkeep`` is high for every byte
+that holds at least one LLR bit (``ceil(20·SYMBOLS/8)`` bytes for 16-QAM,
+``ceil(30·SYMBOLS/8)`` for 64-QAM). While ``o_tvalid`` is low, ``o_tkeep``
+and ``o_tuser`` are zero and ``o_tdata`` is undefined.
 
 ``o_tuser`` carries two flags, attached to a block when the block is written
 into the output buffer:

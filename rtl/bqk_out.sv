@@ -170,10 +170,19 @@ module bqk_out
   // STREAM PORT
   assign o_tvalid = tvalid_r && i_rst_n;
   assign o_tdata = TDATA_W'(rd_entry[LLR_BITS-1:0]);
-  assign o_tkeep = rd_entry[ENTRY_QAM64] ? TKEEP_QAM64 : TKEEP_QAM16;
   assign o_tlast = 1'b1;
-  assign o_tuser[TUSER_DISC] = rd_entry[ENTRY_DISC];
-  assign o_tuser[TUSER_SLIP] = rd_entry[ENTRY_SLIP];
+
+  // Control sidebands are zero without a beat, because the entry at the head
+  // is not reset and would leave them unknown after reset
+  always_comb begin
+    o_tkeep = '0;
+    o_tuser = '0;
+    if (o_tvalid) begin
+      o_tkeep = rd_entry[ENTRY_QAM64] ? TKEEP_QAM64 : TKEEP_QAM16;
+      o_tuser[TUSER_DISC] = rd_entry[ENTRY_DISC];
+      o_tuser[TUSER_SLIP] = rd_entry[ENTRY_SLIP];
+    end
+  end
   assign o_drop = drop_r;
 
   // ASSERTIONS
