@@ -4,10 +4,11 @@ FILE_LIST ?= rtl/bqk_2sps.f
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 SUITE_TIMEOUT ?= 900
+TARGETS_TIMEOUT ?= 1800
 
 # Each configuration is a comma-separated list of top-level parameters, and
 # LOW_CSPR=1 selects the low-CSPR file list.
-LINT_CONFIGS ?= LANES=14 LANES=140
+LINT_CONFIGS ?= LANES=14 LANES=140 LANES=14,LOW_CSPR=1 LANES=140,LOW_CSPR=1
 LOW_CSPR_FILE_LIST ?= rtl/bqk_lowcspr.f
 SYNTH_LANES ?= 140
 PNR_LANES ?= 14
@@ -45,7 +46,7 @@ config_file_list = $(if $(filter LOW_CSPR=1,$(call config_words,$(1))),$(LOW_CSP
 
 .PHONY: ci lint test targets elab mutants formal synth pnr coverage clean check-file-list check-waivers check-tools
 
-ci: lint test elab mutants formal
+ci: lint test elab coverage mutants formal
 
 # CHECKS
 check-file-list:
@@ -94,23 +95,28 @@ test: check-tools
 # test target, because they take several minutes.
 targets: check-tools
 	$(SIM_ENV) $(PYTHON) dv/run_suites.py --build $(BUILD)/targets \
-	  --suites-file dv/tests/targets.tsv -j $(JOBS) --timeout $(SUITE_TIMEOUT)
+	  --suites-file dv/tests/targets.tsv -j $(JOBS) --timeout $(TARGETS_TIMEOUT)
 
 mutants: check-tools
 	$(SIM_ENV) $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants \
 	  -j $(JOBS) --timeout $(SUITE_TIMEOUT)
 
 # COVERAGE
-# Coverage runs the 14-lane suites on Verilator, where the model of the top
-# compiles in under two minutes. The 140-lane suites are left out. A failed
-# suite or a tool error fails the target, and the totals are held against
-# COVERAGE_MIN in percent.
+# Coverage runs every 14-lane suite of both builds on Verilator, where the
+# model of the top compiles in under three minutes. The 140-lane suites are
+# left out. Verilator writes the line and branch data as lcov's format, and
+# lcov holds the totals against COVERAGE_MIN in percent. A failed suite, a
+# tool error or a cover point that is not hit and not listed fails the target.
 COVERAGE_MIN ?= 90
 COVERAGE_SUITES ?= $(shell awk -F'\t' '!/^[[:space:]]*\#/ && $$5 ~ /(^|,)LANES=14(,|$$)/ \
 	{ printf "%s%s", sep, $$1; sep = "," }' dv/tests/suites.tsv)
 COVERAGE_BUILD = $(BUILD)/coverage
+COVERAGE_TOOLS = verilator verilator_coverage lcov
 
 coverage: check-file-list
+	@for tool in $(COVERAGE_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool is not installed"; exit 1; }; \
+	done
 	@test -n "$(COVERAGE_SUITES)" || { echo "error: no suites for coverage"; exit 1; }
 	@$(PYTHON) dv/run_suites.py --coverage --build $(COVERAGE_BUILD) \
 	  --summary $(COVERAGE_BUILD)/suites.tsv --only $(COVERAGE_SUITES) \
@@ -120,13 +126,20 @@ coverage: check-file-list
 	exit $$status
 
 # FORMAL
-# Each unit has a proof and a cover run, and its properties also run as
-# concurrent assertions in a random simulation of the same harness.
-FORMAL_UNITS = out regs
-FORMAL_TASKS = prove cover
+# Each harness has its proofs, and its properties also run as concurrent
+# assertions in a random simulation of the same harness. The tag harness
+# holds the whole top of each build, and takes minutes to read, so it
+# has no cover run. Its simulation counts the tags that return instead.
+FORMAL_UNITS = out regs tag
+FORMAL_TASKS_out = prove cover
+FORMAL_TASKS_regs = prove cover
+FORMAL_TASKS_tag = prove lowcspr
+FORMAL_RANDOM_out = bqk_out
+FORMAL_RANDOM_regs = bqk_regs
+FORMAL_RANDOM_tag = bqk_top
 FORMAL_SEED ?= 41
 FORMAL_BUILD = $(BUILD)/formal
-FORMAL_PROOFS = $(foreach unit,$(FORMAL_UNITS),$(foreach task,$(FORMAL_TASKS),formal-$(unit)-$(task)))
+FORMAL_PROOFS = $(foreach unit,$(FORMAL_UNITS),$(foreach task,$(FORMAL_TASKS_$(unit)),formal-$(unit)-$(task)))
 FORMAL_SIMS = $(foreach unit,$(FORMAL_UNITS),formal-sim-$(unit))
 
 .PHONY: $(FORMAL_PROOFS) $(FORMAL_SIMS) check-formal-tools
@@ -151,7 +164,7 @@ $(FORMAL_PROOFS): formal-%: check-formal-tools
 $(FORMAL_SIMS): formal-sim-%: check-formal-tools
 	@mkdir -p $(FORMAL_BUILD)
 	@start=$$(date +%s); \
-	$(call SIM_RUN,dv/formal/bqk_$*_sim.f,bqk_$*_formal_tb,$(FORMAL_SEED),bqk_$*) \
+	$(call SIM_RUN,dv/formal/bqk_$*_sim.f,bqk_$*_formal_tb,$(FORMAL_SEED),$(FORMAL_RANDOM_$*)) \
 	  > $(FORMAL_BUILD)/sim-$*.log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -eq 0 ] && grep -q 'formal $* testbench: ' $(FORMAL_BUILD)/sim-$*.log; then \
@@ -166,29 +179,115 @@ formal: $(FORMAL_PROOFS) $(FORMAL_SIMS)
 	@echo "formal passed: $(FORMAL_UNITS)"
 
 # SYNTHESIS AND LAYOUT
-$(BUILD)/synth/lanes%/$(TOP).v: check-file-list check-tools
+# A build variant sets the file list and the top-level parameters of a build,
+# and each target adds LANES.
+BUILD_VARIANT ?= 2sps
+VARIANT_FILE_LIST_2sps = $(FILE_LIST)
+VARIANT_PARAMETERS_2sps =
+VARIANT_FILE_LIST_lowcspr = $(LOW_CSPR_FILE_LIST)
+VARIANT_PARAMETERS_lowcspr = LOW_CSPR=1
+VARIANT_FILE_LIST = $(VARIANT_FILE_LIST_$(BUILD_VARIANT))
+VARIANT_PARAMETERS = $(VARIANT_PARAMETERS_$(BUILD_VARIANT))
+VARIANT_SOURCES = $(shell grep -v -e '^[[:space:]]*//' -e '^[[:space:]]*$$' $(VARIANT_FILE_LIST) 2> /dev/null)
+
+SYNTH_BUILD = $(BUILD)/synth/$(BUILD_VARIANT)
+PNR_BUILD = $(BUILD)/pnr/$(BUILD_VARIANT)
+PNR_NETLIST = $(SYNTH_BUILD)/lanes$(PNR_LANES)/$(TOP).v
+PNR_NICKNAME = bqk_$(BUILD_VARIANT)_lanes$(PNR_LANES)
+PNR_LOGS = $(PNR_BUILD)/logs/asap7/$(PNR_NICKNAME)/base
+PNR_REPORTS = $(PNR_BUILD)/reports/asap7/$(PNR_NICKNAME)/base
+PNR_RESULTS = $(PNR_BUILD)/results/asap7/$(PNR_NICKNAME)/base
+
+.PHONY: check-variant eqcheck gatesim
+
+check-variant:
+	@test -n "$(VARIANT_FILE_LIST)" || { echo "error: BUILD_VARIANT must be 2sps or lowcspr"; exit 1; }
+	@test -f $(VARIANT_FILE_LIST) || { echo "error: $(VARIANT_FILE_LIST) is missing"; exit 1; }
+
+# The layout build also keeps the stages of synthesis for the equivalence
+# check. The gate-level simulation takes a second build that keeps these
+# units as modules, so that the testbench can probe their ports.
+CHECK_UNITS = bqk_nco bqk_tap_bank bqk_ffe bqk_lms bqk_cpr bqk_mse bqk_demap bqk_out
+SYNTH_SETTINGS = UNBUFFERED_RESET=1 SYNTH_TOP=$(TOP) SYNTH_FILE_LIST=$(VARIANT_FILE_LIST) \
+	SYNTH_SDC=syn/bqk.sdc SYNTH_OUT=$(@D) SYNTH_THREADS=$(JOBS) \
+	SYNTH_LIBS="$(SLOW_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)"
+
+$(SYNTH_BUILD)/lanes%/$(TOP).v: $(VARIANT_SOURCES) syn/bqk.sdc $(TOOLS_DIR)/synth.tcl | check-variant check-tools
 	@test -d "$(PLATFORM_DIR)/lib" || { echo "error: no platform at PLATFORM_DIR"; exit 1; }
 	@mkdir -p $(@D)
-	UNBUFFERED_RESET=1 SYNTH_TOP=$(TOP) SYNTH_PARAMETERS="LANES=$*" SYNTH_FILE_LIST=$(FILE_LIST) \
-	SYNTH_SDC=syn/bqk.sdc SYNTH_OUT=$(@D) SYNTH_THREADS=$(JOBS) \
-	SYNTH_LIBS="$(SLOW_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+	$(SYNTH_SETTINGS) SYNTH_PARAMETERS="LANES=$* $(VARIANT_PARAMETERS)" \
+	$(if $(filter $(PNR_LANES),$*),SYNTH_STAGES=$(@D)/stages) \
+	$(SYNTH_RUN) > $(@D)/synth.log 2>&1 || { tail -n 40 $(@D)/synth.log; rm -f $@; exit 1; }
+
+$(SYNTH_BUILD)/units_lanes%/$(TOP).v: $(VARIANT_SOURCES) syn/bqk.sdc $(TOOLS_DIR)/synth.tcl | check-variant check-tools
+	@test -d "$(PLATFORM_DIR)/lib" || { echo "error: no platform at PLATFORM_DIR"; exit 1; }
+	@mkdir -p $(@D)
+	$(SYNTH_SETTINGS) SYNTH_PARAMETERS="LANES=$* $(VARIANT_PARAMETERS)" \
+	SYNTH_KEEP_UNITS="$(CHECK_UNITS)" \
 	$(SYNTH_RUN) > $(@D)/synth.log 2>&1 || { tail -n 40 $(@D)/synth.log; rm -f $@; exit 1; }
 
 # The netlist is kept when the clock is missed, so that layout can still be
 # tried, and the synth target fails on the timing verdict.
-synth: $(BUILD)/synth/lanes$(SYNTH_LANES)/$(TOP).v
-	@cat $(BUILD)/synth/lanes$(SYNTH_LANES)/summary.txt
-	@grep -qx "setup met" $(BUILD)/synth/lanes$(SYNTH_LANES)/summary.txt || \
+synth: $(SYNTH_BUILD)/lanes$(SYNTH_LANES)/$(TOP).v
+	@cat $(SYNTH_BUILD)/lanes$(SYNTH_LANES)/summary.txt
+	@grep -qx "setup met" $(SYNTH_BUILD)/lanes$(SYNTH_LANES)/summary.txt || \
 	  { echo "error: the clock is missed after synthesis"; exit 1; }
 
-pnr: $(BUILD)/synth/lanes$(PNR_LANES)/$(TOP).v
+pnr: $(PNR_NETLIST) | check-variant
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(JOBS) \
+	  WORK_HOME=$(abspath $(PNR_BUILD)) NUM_CORES=$(JOBS) \
 	  DESIGN_NAME=$(TOP) BQK_ROOT=$(CURDIR) BQK_LANES=$(PNR_LANES) \
+	  BQK_VARIANT=$(BUILD_VARIANT) BQK_FILE_LIST=$(VARIANT_FILE_LIST) \
+	  BQK_PARAMETERS="$(VARIANT_PARAMETERS)" \
 	  OPENROAD_EXE=$(LAYOUT_EXE) \
 	  SYNTH_NETLIST_FILES=$(abspath $<)
-	$(PYTHON) syn/check_layout.py $(BUILD)/pnr/logs/asap7/bqk_lanes$(PNR_LANES)/base
+	$(PYTHON) syn/check_layout.py $(PNR_LOGS) $(PNR_REPORTS)
+
+# NETLIST CHECKS
+# These belong to the release and stay out of ci. The equivalence check takes
+# the routed netlist of make pnr, and the gate-level simulation a synthesis at
+# PNR_LANES with the same settings and the units kept.
+EQ_BUILD = $(BUILD)/eqcheck/$(BUILD_VARIANT)
+GATESIM_BUILD = $(BUILD)/gatesim/$(BUILD_VARIANT)
+GATESIM_NETLIST = $(SYNTH_BUILD)/units_lanes$(PNR_LANES)/$(TOP).v
+GATESIM_TEST ?= test_equalizer test_latency
+GATESIM_SEED ?= 41
+GATESIM_TIMEOUT ?= 3600
+
+# The reference and stages must come from the synthesis that was laid out,
+# so eqcheck never starts a synthesis of its own.
+eqcheck: | check-variant check-tools
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "error: no routed netlist, run make pnr first"; exit 1; }
+	@test $(PNR_RESULTS)/6_final.v -nt $(PNR_NETLIST) || \
+	  { echo "error: the routed netlist is older than synthesis, run make pnr again"; exit 1; }
+	EQ_WORK=$(EQ_BUILD) EQ_REFERENCE=$(dir $(PNR_NETLIST))ref.v EQ_STAGES=$(dir $(PNR_NETLIST))stages \
+	EQ_SYNTH_NETLIST=$(PNR_NETLIST) EQ_ROUTED_NETLIST=$(PNR_RESULTS)/6_final.v \
+	EQ_TOP=$(TOP) EQ_CLOCK=i_clk EQ_WALL_S=$(EQ_WALL_S) EQ_RSS_GB=$(EQ_RSS_GB) \
+	EQ_LIBS="$(SLOW_LIB_FILES) $(MACRO_LIB_FILES)" EQ_GOLDEN_X=$(EQ_GOLDEN_X) \
+	$(EQ_RUN)
+
+gatesim: $(GATESIM_NETLIST) | check-variant check-tools
+	@mkdir -p $(GATESIM_BUILD)
+	@printf '%s\n' $(addprefix -v ,$(GATESIM_CELL_MODELS)) \
+	  $(abspath $<) > $(GATESIM_BUILD)/netlist.f
+	@printf 'netlist_%s\t%s\t%s\t%s\t-\t%s\n' $(PNR_LANES) $(TOP) $(word 1,$(GATESIM_TEST)) \
+	  $(abspath $(GATESIM_BUILD))/netlist.f $(GATESIM_SEED) > $(GATESIM_BUILD)/suites.tsv
+	SIM_COCOTB_CMD='$(GATESIM_COCOTB_CMD)' SIM_PARAMETER='$(SIM_PARAMETER)' \
+	SIM_ERROR_REGEX='$(SIM_ERROR_REGEX)' SIM_ERROR_TIME_REGEX='$(SIM_ERROR_TIME_REGEX)' \
+	SIM_TIME_UNITS_PER_NS='$(SIM_TIME_UNITS_PER_NS)' \
+	$(PYTHON) dv/run_suites.py --build $(GATESIM_BUILD)/cocotb \
+	  --suites-file $(GATESIM_BUILD)/suites.tsv --no-known-failing \
+	  --only netlist_$(PNR_LANES)::$(word 2,$(GATESIM_TEST)) -j 1 --timeout $(GATESIM_TIMEOUT)
+	@{ cat $(GATESIM_BUILD)/netlist.f; echo $(abspath rtl/bqk_pkg.sv); echo $(abspath syn/bqk_reset_tb.sv); } \
+	  > $(GATESIM_BUILD)/reset.f
+	@cd $(GATESIM_BUILD) && $(call GATESIM_RUN,reset.f,bqk_reset_tb) > reset.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ] && grep -q '^reset check passed' reset.log; then \
+	  grep '^reset check passed' reset.log; \
+	else \
+	  grep -E '^(cycle|ERROR)' reset.log | head -n 12; \
+	  echo "error: reset check of the netlist failed (exit $$status)"; exit 1; \
+	fi
 
 clean:
 	rm -rf $(BUILD)

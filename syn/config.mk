@@ -1,12 +1,15 @@
 BQK_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BQK_LANES ?= 14
+BQK_VARIANT ?= 2sps
+BQK_FILE_LIST ?= rtl/bqk_2sps.f
+BQK_PARAMETERS ?=
 
 export DESIGN_NAME = bqk_top
-export DESIGN_NICKNAME = bqk_lanes$(BQK_LANES)
+export DESIGN_NICKNAME = bqk_$(BQK_VARIANT)_lanes$(BQK_LANES)
 export PLATFORM = asap7
 
-export VERILOG_FILES = $(addprefix $(BQK_ROOT)/,$(shell grep -v -e '^[[:space:]]*//' -e '^[[:space:]]*$$' $(BQK_ROOT)/rtl/bqk_2sps.f))
-export VERILOG_TOP_PARAMS = LANES $(BQK_LANES)
+export VERILOG_FILES = $(addprefix $(BQK_ROOT)/,$(shell grep -v -e '^[[:space:]]*//' -e '^[[:space:]]*$$' $(BQK_ROOT)/$(BQK_FILE_LIST)))
+export VERILOG_TOP_PARAMS = LANES $(BQK_LANES) $(subst =, ,$(BQK_PARAMETERS))
 export SDC_FILE = $(BQK_ROOT)/syn/bqk.sdc
 
 # CORNERS
@@ -30,3 +33,7 @@ export TNS_END_PERCENT = 100
 # Hold is repaired to 20 ps, because at a margin of 0 the fast corner kept a
 # miss of 2.5 ps on a register-to-register delay line after routing.
 export HOLD_SLACK_MARGIN = 20
+
+# REPORTS
+# Slack at each corner and the routing state, for the layout check
+export POST_FINAL_REPORT_TCL = $(BQK_ROOT)/syn/layout_reports.tcl
