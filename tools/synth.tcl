@@ -10,6 +10,8 @@ set out_dir $::env(SYNTH_OUT)
 set threads $::env(SYNTH_THREADS)
 set lib_files $::env(SYNTH_LIBS)
 set dont_use $::env(SYNTH_DONT_USE)
+set keep_units [expr {[info exists ::env(SYNTH_KEEP_UNITS)] ? $::env(SYNTH_KEEP_UNITS) : ""}]
+set stages_dir [expr {[info exists ::env(SYNTH_STAGES)] ? $::env(SYNTH_STAGES) : ""}]
 
 # LIBRARIES
 foreach lib $lib_files {
@@ -31,6 +33,12 @@ foreach line [split [read $list_handle] "\n"] {
 }
 close $list_handle
 
+# Kept units keep the names and ports of the text, so that a gate-level
+# testbench can probe them.
+if {$keep_units ne ""} {
+  set_keep_hierarchy -in_place {*}$keep_units
+}
+
 set read_options [list -top $top]
 foreach assignment $parameters {
   lappend read_options -parameter $assignment
@@ -43,7 +51,14 @@ set_reset_inputs i_rst_n
 set_thread_count $threads
 read_sdc $sdc_file
 
-synthesize
+# The stages and the reference are written for the equivalence check.
+if {$stages_dir ne ""} {
+  file mkdir $out_dir
+  write_reference -findings $out_dir/ref.findings $out_dir/ref.v
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 
 # REPORTS
 file mkdir $out_dir

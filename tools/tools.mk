@@ -34,3 +34,20 @@ TOOL_COMMANDS = poppy gatesyn laypnr eqcheck
 # PLAIN SIMULATION
 # $(call SIM_RUN,file list,top,seed,module started from a random state)
 SIM_RUN = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
+
+# EQUIVALENCE CHECK
+# The proof of the 14-lane synthesis took 30 minutes and 9 GB with the
+# stages as hints, and found no answer in 16 GB without them.
+EQ_WALL_S ?= 3600
+EQ_RSS_GB ?= 12
+# The reference reads x past the end of a few arrays and memories, which the
+# netlist may give any value.
+EQ_GOLDEN_X = dont_care
+EQ_RUN = $(TOOLS_DIR)/eqcheck.sh
+
+# GATE-LEVEL SIMULATION
+GATESIM_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+	$(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATESIM_COCOTB_CMD = poppy sim --timescale 1ns/1ps -nospecify -vpi $(SIM_COCOTB_LIB) -f {file_list} --top {toplevel} --seed {seed} --two-state=random:{seed} --two-state-module {toplevel}
+# $(call GATESIM_RUN,file list,top); the netlist starts from unknown values
+GATESIM_RUN = poppy sim --timescale 1ps/1ps -nospecify -f $(1) --top $(2) --seed 1
