@@ -198,7 +198,7 @@ PNR_LOGS = $(PNR_BUILD)/logs/asap7/$(PNR_NICKNAME)/base
 PNR_REPORTS = $(PNR_BUILD)/reports/asap7/$(PNR_NICKNAME)/base
 PNR_RESULTS = $(PNR_BUILD)/results/asap7/$(PNR_NICKNAME)/base
 
-.PHONY: check-variant eqcheck gatesim
+.PHONY: check-variant equiv gatesim
 
 check-variant:
 	@test -n "$(VARIANT_FILE_LIST)" || { echo "error: BUILD_VARIANT must be 2sps or lowcspr"; exit 1; }
@@ -248,7 +248,7 @@ pnr: $(PNR_NETLIST) | check-variant
 # These belong to the release and stay out of ci. The equivalence check takes
 # the routed netlist of make pnr, and the gate-level simulation a synthesis at
 # PNR_LANES with the same settings and the units kept.
-EQ_BUILD = $(BUILD)/eqcheck/$(BUILD_VARIANT)
+EQ_BUILD = $(BUILD)/equiv/$(BUILD_VARIANT)
 GATESIM_BUILD = $(BUILD)/gatesim/$(BUILD_VARIANT)
 GATESIM_NETLIST = $(SYNTH_BUILD)/units_lanes$(PNR_LANES)/$(TOP).v
 GATESIM_TEST ?= test_equalizer test_latency
@@ -256,8 +256,8 @@ GATESIM_SEED ?= 41
 GATESIM_TIMEOUT ?= 3600
 
 # The reference and stages must come from the synthesis that was laid out,
-# so eqcheck never starts a synthesis of its own.
-eqcheck: | check-variant check-tools
+# so the equivalence check never starts a synthesis of its own.
+equiv: | check-variant check-tools
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "error: no routed netlist, run make pnr first"; exit 1; }
 	@test $(PNR_RESULTS)/6_final.v -nt $(PNR_NETLIST) || \
 	  { echo "error: the routed netlist is older than synthesis, run make pnr again"; exit 1; }
