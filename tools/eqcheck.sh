@@ -2,7 +2,7 @@
 set -uo pipefail
 
 for name in EQ_WORK EQ_REFERENCE EQ_SYNTH_NETLIST EQ_STAGES EQ_ROUTED_NETLIST EQ_TOP EQ_CLOCK \
-  EQ_LIBS EQ_WALL_S EQ_RSS_GB EQ_GOLDEN_X; do
+  EQ_LIBS EQ_WALL_S EQ_RSS_GB EQ_THREADS EQ_GOLDEN_X; do
   if [ -z "${!name:-}" ]; then
     echo "error: $name is not set"
     exit 1
@@ -85,6 +85,7 @@ clock: ['$EQ_CLOCK']
 hints: ['in/stages']
 budget_wall_s: $EQ_WALL_S
 budget_rss_gb: $EQ_RSS_GB
+threads: $EQ_THREADS
 report_json: 'report.json'
 JOB
 
@@ -107,6 +108,7 @@ golden_x: free
 clock: ['$EQ_CLOCK']
 budget_wall_s: $EQ_WALL_S
 budget_rss_gb: $EQ_RSS_GB
+threads: $EQ_THREADS
 report_json: 'report.json'
 JOB
 

@@ -37,9 +37,12 @@ SIM_RUN = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two
 
 # EQUIVALENCE CHECK
 # The proof of the 14-lane synthesis took 30 minutes and 9 GB with the
-# stages as hints, and found no answer in 16 GB without them.
-EQ_WALL_S ?= 3600
+# stages as hints, and found no answer in 16 GB without them. After the RAM
+# wrapper gained its per-group address copies, one thread found no answer
+# in 60 minutes.
+EQ_WALL_S ?= 7200
 EQ_RSS_GB ?= 12
+EQ_THREADS ?= 4
 # The reference reads x past the end of a few arrays and memories, which the
 # netlist may give any value.
 EQ_GOLDEN_X = dont_care
