@@ -5,10 +5,10 @@ Bananaquit-KK is one pipeline on one clock. Every unit takes one block per
 cycle, carries the block-valid bit and the apply tag beside its data, and
 never stalls. These notes collect the numbers that hold across units. The
 bit-level arithmetic of each unit is in its own notes (Ingress and AGC, Log
-unit, Hilbert FIR, Field synthesis, Carrier removal, NCO mixer, FFE and tap
-bank, LMS engine, Phase tracker, MSE estimator, Demapper, Registers, Output
-buffer), which together with the interface specification make up the
-specification of the block.
+unit, Hilbert FIR, Field synthesis, Carrier removal, NCO mixer, Upsampler,
+FFE and tap bank, LMS engine, Phase tracker, MSE estimator, Demapper,
+Registers, Output buffer), which together with the interface specification
+make up the specification of the block.
 
 Number formats
 --------------
@@ -27,7 +27,7 @@ included) and F fraction bits, ``uN.F`` the unsigned one.
      - port, ingress
    * - intensity
      - s12.0, mean 256 (IREF) when the AGC has settled
-     - ingress, log
+     - ingress, interpolator, log
    * - log amplitude, 0.5 ln(I/IREF)
      - s3.9
      - log, Hilbert FIR, field synthesis
@@ -36,7 +36,7 @@ included) and F fraction bits, ``uN.F`` the unsigned one.
      - Hilbert FIR, field synthesis
    * - field and baseband I/Q
      - s3.7
-     - field synthesis, carrier removal, NCO, FFE, LMS
+     - field synthesis, carrier removal, NCO, decimator, FFE, LMS
    * - FFE tap
      - s6.6, 1.0 is unity gain
      - tap bank, FFE
@@ -104,9 +104,11 @@ Loop delays
      - 17 blocks, from the block whose errors are used to the first block
        that sees the new taps
 
-The LMS notes show that every step from 2^-6 to 2^-16 is stable at this
-delay. The normalized in-band loop gain at k = 6 is 0.0625, two thirds of
-the delayed-LMS limit of 0.095 for 17 blocks, at every lane count and CSPR.
+The LMS notes show that the mean loop is stable at every step from 2^-6 to
+2^-16 at this delay. In simulation of the whole receiver the taps drift to a
+worse fixed point at 2^-6, as the LMS notes describe. The normalized
+in-band loop gain at k = 6 is 0.0625, two thirds of the delayed-LMS limit of
+0.095 for 17 blocks, at every lane count and CSPR.
 
 Latency
 -------

@@ -83,9 +83,9 @@ run that covers it.
      - high
      - Every per-block sum in units 2 to 5 is compared with ``RLANES``
        times its estimate. The RTL takes the lane count of its own input.
-     - ``recon`` carrier estimate against the model at ``RLANES = LANES``.
-       The low-CSPR build is not built yet, so the 280-lane case is
-       planned only.
+     - ``recon`` carrier estimate against the model at ``RLANES = LANES``,
+       ``loops_lowcspr_140`` carrier level at 280 reconstruction lanes in
+       every block against the model, and ``lowcspr_140`` at the ports.
    * - DR-8
      - At a step of 2^-10 the LMS missed the 30,000-symbol target, k = 6
        was unstable, and the radius-directed error had about 20 times the
@@ -95,7 +95,9 @@ run that covers it.
        ``D_LMS`` of at most 20 blocks, shift-and-add rotation of the
        decision, and a stability analysis for every k from 6 to 16.
      - ``make targets`` convergence run from 40 km taps, ``review_140``
-       stability at k = 6 and k = 16 at 10 dB CSPR. Not run at 6 dB CSPR.
+       stability at k = 6 and k = 16 at 10 dB CSPR, and ``make targets``
+       (``target_lowcspr_140``) at 6 dB CSPR. Both stability tests fail at
+       k = 6 and are in the known-issues list.
    * - DR-9
      - A guard threshold below half a sample shifts back and forth, slipping
        and discarding gradients at every hold-off.

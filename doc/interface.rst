@@ -220,10 +220,10 @@ into the output buffer:
 
 The buffer holds 8 blocks. A block is dropped when the buffer holds 8 blocks
 at the start of the cycle in which it arrives, also if a beat is accepted in
-that cycle. A dropped block is dropped whole, counted in ``DROP_COUNT`` and sets ``IRQ_STATUS.DROP``, and the
-next block written carries the discontinuity bit. With ``i_tready`` held high
-the latency from the ADC port to ``o_tdata`` is a fixed number of cycles,
-given in the design notes.
+that cycle. A dropped block is dropped whole, counted in ``DROP_COUNT`` and
+sets ``IRQ_STATUS.DROP``, and the next block written carries the
+discontinuity bit. With ``i_tready`` held high the latency from the ADC port
+to ``o_tdata`` is a fixed number of cycles, given in the design notes.
 
 Interrupt
 ~~~~~~~~~

@@ -193,7 +193,7 @@
 #define BQK_MSE_CTRL_AVG_SHIFT_SHIFT  0u
 #define BQK_MSE_CTRL_AVG_SHIFT_MASK   0x0000000Fu
 
-/* TAP_INDEX and SNAP_INDEX */
+/* TAP_INDEX, and INDEX of SNAP_INDEX */
 #define BQK_TAP_INDEX_INDEX_SHIFT     0u
 #define BQK_TAP_INDEX_INDEX_MASK      0x0000001Fu
 #define BQK_TAP_INDEX_BANK_SHIFT      8u
@@ -201,7 +201,7 @@
 #define BQK_FFE_TAPS                  25u
 #define BQK_TAP_INDEX_P               25u
 
-/* TAP_WDATA and SNAP_DATA, signed 1.14 */
+/* TAP_WDATA and SNAP_DATA, signed 6.10 (0x0400 is 1.0) */
 #define BQK_TAP_I_SHIFT               0u
 #define BQK_TAP_I_MASK                0x0000FFFFu
 #define BQK_TAP_Q_SHIFT               16u

@@ -303,8 +303,11 @@ therefore dropped.
 Size and timing
 ---------------
 
-Synthesis at the slow ASAP7 corner with a 2,500 ps clock gave these
-pre-layout estimates. The 140-lane FFE has not been synthesized yet.
+Synthesis of the units alone at the slow ASAP7 corner with a 2,500 ps clock
+gave these pre-layout estimates. They come from the first revision of the
+units, before the tap bank gained its soft-reset rules, and the table has
+not been updated. The 140-lane FFE is synthesized as part of the whole top
+by ``make synth``.
 
 .. list-table::
    :header-rows: 1

@@ -632,13 +632,14 @@ times the steady-state MSE would fall to the 1 dB target in
 ``ln(X/0.259)/(2·g_in) + D_LMS`` blocks. A real preload error spreads over
 modes of smaller gain and falls more slowly. On a 40 km link whose preload
 was computed for a dispersion 15 % too high, at the worst sampling phase
-that the preload search can leave, the output MSE started 4.1 dB above
-steady state, came within 1 dB after 21,900 symbols and was 0.95 dB above
-steady state at 30,000 symbols (``make targets``). With ``B = 1.5`` the same
-run was still 1.3 dB above at 30,000 symbols, so we raised ``B`` to 2, which
-leaves k = 6 at two thirds of the stability limit. A start more than about
-4 dB above steady state misses the 30,000-symbol target. A preload at a
-random sampling phase can start up to about 13 dB above, so firmware must
-pick the preload closest in sampling phase. The search must cover the window
-phase ``p`` (0 and 1) as well as four tap sets spaced T/8, which gives eight
-candidates, and can for example take the best of them by MSE.
+that the preload search can leave, the output MSE started 3.9 dB above
+steady state, came within 1 dB after 21,910 symbols and was 0.84 dB above
+steady state at 30,000 symbols (``make targets``). With ``B = 1.5`` an
+earlier run of the same case was still 1.3 dB above at 30,000 symbols, so we
+raised ``B`` to 2, which leaves k = 6 at two thirds of the stability limit.
+A start more than about 4 dB above steady state misses the 30,000-symbol
+target. A preload at a random sampling phase can start up to about 13 dB
+above, so firmware must pick the preload closest in sampling phase. The
+search must cover the window phase ``p`` (0 and 1) as well as four tap sets
+spaced T/8, which gives eight candidates, and can for example take the best
+of them by MSE.

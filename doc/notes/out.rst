@@ -119,7 +119,8 @@ port then shows the oldest entry. With ``i_tready`` held high the block on
 latency is 2 cycles.
 
 While a beat waits for ``i_tready``, ``o_tdata``, ``o_tkeep`` and ``o_tuser``
-stay unchanged. They are undefined while ``o_tvalid`` is low.
+stay unchanged. While ``o_tvalid`` is low, ``o_tkeep`` and ``o_tuser`` are
+zero and ``o_tdata`` is undefined.
 
 Beat contents
 -------------
@@ -144,8 +145,8 @@ Beat contents
      - ``{slip, disc}`` of the entry
 
 The unit clears the ``i_llr`` bits above the last LLR itself, so the zero
-bits hold whatever the demapper drives there. ``o_tkeep`` is high from byte 0
-up to the count in the table and low above.
+bits do not depend on what the demapper drives there. ``o_tkeep`` is high
+from byte 0 up to the count in the table and low above.
 
 Flag rules
 ----------

@@ -10,9 +10,9 @@ counters sit in ``bqk_regs_counters``.
 Unit boundary
 -------------
 
-Parameters are ``LANES``, ``LOW_CSPR`` and ``D_LMS`` (the LMS loop delay in
-blocks, the lower limit of ``GUARD_CTRL.HOLDOFF``, 17 in the product). We use
-``CLIP_INC_W = clog2(LANES+1)`` and
+Parameters are ``LANES`` and ``LOW_CSPR``. ``D_LMS`` (the LMS loop delay in
+blocks, the lower limit of ``GUARD_CTRL.HOLDOFF``, 17) comes from
+``bqk_pkg``. We use ``CLIP_INC_W = clog2(LANES+1)`` and
 ``FLOOR_INC_W = clog2(RLANES+1)``, which are 4 and 4 at 14 lanes and 8 and 8
 at 140 lanes in the 2-sps build.
 
