@@ -44,6 +44,22 @@ module bqk_regs_formal
   localparam logic [APB_ADDR_W-1:0] ADDR_CMD = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h010;
   localparam logic [APB_ADDR_W-1:0] ADDR_NCO_FREQ = 12'h118;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CLIP_COUNT = 12'h300;
+
+  // COUNTERS IN REGISTER MAP ORDER
+  localparam int unsigned COUNTERS = 6;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+
+  function automatic logic [COUNT_W-1:0] count_rule(input logic [COUNT_W-1:0] count,
+                                                    input logic [COUNT_W-1:0] increment,
+                                                    input logic clear);
+    logic [COUNT_W:0] sum;
+    sum = {1'b0, count} + {1'b0, increment};
+    if (clear) begin
+      return increment;
+    end
+    return sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
+  endfunction
 
   function automatic logic word_is(input logic [APB_ADDR_W-1:0] address,
                                    input logic [APB_ADDR_W-1:0] register);
@@ -118,6 +134,7 @@ module bqk_regs_formal
   logic [NCO_W-1:0] nco_shadow;
   logic [NCO_W-1:0] nco_pending;
   logic [NCO_W-1:0] nco_merged;
+  logic [COUNTERS-1:0][COUNT_W-1:0] count_model;
 
   // APB DECODE
   logic             access;
@@ -126,6 +143,34 @@ module bqk_regs_formal
   logic             ctrl_write;
   logic             nco_write;
   logic             status_read;
+  logic             clear_request;
+  logic             count_read;
+  logic [      2:0] count_index;
+
+  // COUNTER VIEW
+  logic [COUNTERS-1:0][COUNT_W-1:0] increment;
+  logic [COUNTERS-1:0][COUNT_W-1:0] count;  // counters of the design
+  logic [COUNTERS-1:0][COUNT_W-1:0] count_next;  // rule applied to the design's counters
+
+  assign increment[0] = COUNT_W'(i_clip_count);
+  assign increment[1] = COUNT_W'(i_floor_count);
+  assign increment[2] = COUNT_W'(i_lost_valid);
+  assign increment[3] = COUNT_W'(i_drop);
+  assign increment[4] = COUNT_W'(i_slip);
+  assign increment[5] = COUNT_W'(i_mode_change);
+
+  assign count[0] = dut.clip_count;
+  assign count[1] = dut.floor_count;
+  assign count[2] = dut.lost_valid_count;
+  assign count[3] = dut.drop_count;
+  assign count[4] = dut.slip_count;
+  assign count[5] = dut.mode_change_count;
+
+  always_comb begin
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      count_next[counter] = count_rule(count[counter], increment[counter], clear_request);
+    end
+  end
 
   assign access = i_psel && i_penable && pready;
   assign apply_request = access && i_pwrite && word_is(
@@ -135,6 +180,12 @@ module bqk_regs_formal
   assign ctrl_write = access && i_pwrite && word_is(i_paddr, ADDR_CTRL) && i_pstrb[0];
   assign nco_write = access && i_pwrite && word_is(i_paddr, ADDR_NCO_FREQ);
   assign status_read = access && !i_pwrite && word_is(i_paddr, ADDR_STATUS);
+  assign clear_request = access && i_pwrite && word_is(
+      i_paddr, ADDR_CMD
+  ) && i_pstrb[0] && i_pwdata[2];
+  assign count_index = i_paddr[4:2];
+  assign count_read = access && !i_pwrite && count_index < 3'(COUNTERS)
+                      && i_paddr[APB_ADDR_W-1:5] == ADDR_CLIP_COUNT[APB_ADDR_W-1:5];
 
   // REGISTER MODEL
   always_comb begin
@@ -153,6 +204,7 @@ module bqk_regs_formal
       soft_reset <= 1'b0;
       nco_shadow <= '0;
       nco_pending <= '0;
+      count_model <= '0;
     end else begin
       ready <= 1'b1;
       tag   <= apply_accept;
@@ -173,6 +225,9 @@ module bqk_regs_formal
       if (nco_write) begin
         nco_shadow <= nco_merged;
       end
+      for (int counter = 0; counter < COUNTERS; counter++) begin
+        count_model[counter] <= count_rule(count_model[counter], increment[counter], clear_request);
+      end
     end
   end
 
@@ -182,11 +237,17 @@ module bqk_regs_formal
   logic past_rst_n;
   logic past_accept;
   cfg_t past_cfg;
+  logic past_clear;
+  logic [COUNTERS-1:0][COUNT_W-1:0] past_count;
+  logic [COUNTERS-1:0][COUNT_W-1:0] past_count_next;
 
   always_ff @(posedge i_clk) begin
     past_rst_n <= i_rst_n;
     past_accept <= apply_accept;
     past_cfg <= cfg;
+    past_clear <= clear_request;
+    past_count <= count;
+    past_count_next <= count_next;
   end
 
   // START IN RESET
@@ -221,6 +282,26 @@ module bqk_regs_formal
       if (past_rst_n && !past_accept) begin
         regs_pending_stable : assert (cfg == past_cfg);
       end
+      if (count_read) begin
+        regs_count_read : assert (prdata == count_model[count_index] && !pslverr);
+      end
+    end
+  end
+
+  // A counter at its maximum leaves it only by a clear or by reset
+  for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_count
+    always @(posedge i_clk) begin
+      if (started) begin
+        if (!past_rst_n) begin
+          regs_count_reset : assert (count[counter] == '0);
+        end
+        if (past_rst_n && !past_clear && past_count[counter] == COUNT_MAX) begin
+          regs_count_max : assert (count[counter] == COUNT_MAX);
+        end
+        if (past_rst_n) begin
+          regs_count_step : assert (count[counter] == past_count_next[counter]);
+        end
+      end
     end
   end
 
@@ -241,6 +322,7 @@ module bqk_regs_formal
       lemma_ready : assert (dut.pready_r == ready);
       lemma_shadow : assert (dut.shadow_r.nco.freq == nco_shadow);
       lemma_flight : assert (!(tag && in_flight) && (!in_flight || busy) && (!tag || busy));
+      lemma_count : assert (count == count_model);
     end
   end
 
@@ -249,6 +331,8 @@ module bqk_regs_formal
   // PROPERTIES
   default clocking cb @(posedge i_clk);
   endclocking
+
+  logic count_load = 1'b0;  // set by the testbench in a cycle where it loads the counters
 
   regs_ready :
   assert property (##1 pready == (i_rst_n && $past(i_rst_n)))
@@ -277,6 +361,26 @@ module bqk_regs_formal
   regs_pending_stable :
   assert property (disable iff (!i_rst_n) !apply_accept |=> $stable(cfg))
   else $error("formal regs: pending set changed without an accepted APPLY");
+
+  regs_count_read :
+  assert property (count_read |-> prdata == count_model[count_index] && !pslverr)
+  else $error("formal regs: counter read disagrees with the counting rule");
+
+  for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_count
+    regs_count_reset :
+    assert property (!i_rst_n |=> count[counter] == '0)
+    else $error("formal regs: counter %0d not zero after reset", counter);
+
+    regs_count_max :
+    assert property (disable iff (!i_rst_n) count[counter] == COUNT_MAX && !clear_request
+                     |=> count[counter] == COUNT_MAX)
+    else $error("formal regs: counter %0d left its maximum without a clear or reset", counter);
+
+    regs_count_step :
+    assert property (disable iff (!i_rst_n || count_load) 1'b1
+                     |=> count[counter] == $past(count_next[counter]))
+    else $error("formal regs: counter %0d disagrees with the counting rule", counter);
+  end
 
   env_apply_done :
   assert property (disable iff (!i_rst_n) i_apply_done |-> in_flight)

@@ -5,6 +5,8 @@ module bqk_regs_formal_tb;
   localparam int unsigned INC_W = $clog2(LANES + 1);
   localparam int unsigned TRANSFERS = 6000;
   localparam int unsigned MAX_TAG_CYCLES = 40;
+  localparam int unsigned COUNTERS = 6;
+  localparam int unsigned LOAD_EVERY = 50;  // transfers between counter loads
 
   // STIMULUS
   logic                  clk = 1'b0;
@@ -90,6 +92,9 @@ module bqk_regs_formal_tb;
   int unsigned accepted_in_soft_rst = 0;
   int unsigned done_in_soft_rst = 0;
   int unsigned busy_reads = 0;
+  int unsigned held_at_maximum = 0;
+  int unsigned cleared_at_maximum = 0;
+  int unsigned maximum_reads = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -98,8 +103,47 @@ module bqk_regs_formal_tb;
       accepted_in_soft_rst <= accepted_in_soft_rst + int'(harness.apply_accept && harness.soft_rst);
       done_in_soft_rst <= done_in_soft_rst + int'(apply_done && harness.soft_rst);
       busy_reads <= busy_reads + int'(harness.status_read && harness.busy);
+      maximum_reads <= maximum_reads + int'(harness.count_read && harness.prdata == '1);
+      for (int counter = 0; counter < COUNTERS; counter++) begin
+        if (harness.count[counter] == '1 && harness.increment[counter] != '0) begin
+          if (harness.clear_request) begin
+            cleared_at_maximum <= cleared_at_maximum + 1;
+          end else begin
+            held_at_maximum <= held_at_maximum + 1;
+          end
+        end
+      end
     end
   end
+
+  // COUNTER LOADS
+  // Counters reach their maximum only after 2^32 events, so the testbench
+  // raises some of them, in the design and in the harness model alike, to a
+  // value a few events below it. A forced and released variable keeps the
+  // forced value until its next assignment, at the following clock edge.
+  // The load never lowers a counter and never follows a clear, so that the
+  // counter assertions of the design still hold across it. The harness skips
+  // only its counting rule check across that edge.
+  logic [COUNTERS-1:0][COUNT_W-1:0] load_value;
+
+  task automatic load_counters();
+    logic [COUNT_W-1:0] raised;
+    @(negedge clk);
+    load_value = harness.dut.u_counters.count_r;
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      raised = '1 - COUNT_W'($urandom % 24);
+      if (chance(50) && raised > load_value[counter]) begin
+        load_value[counter] = raised;
+      end
+    end
+    harness.count_load = 1'b1;
+    force harness.dut.u_counters.count_r = load_value;
+    force harness.count_model = load_value;
+    release harness.dut.u_counters.count_r;
+    release harness.count_model;
+    @(negedge clk);
+    harness.count_load = 1'b0;
+  endtask
 
   // APB TRANSFERS
   task automatic transfer(input logic write, input logic [APB_ADDR_W-1:0] address,
@@ -142,9 +186,19 @@ module bqk_regs_formal_tb;
         3, 4: transfer(1'b0, 12'h010, '0, '0);
         5: transfer(1'b1, 12'h118, $urandom, 4'($urandom));
         6: transfer(chance(50), 12'h118, $urandom, 4'hF);
-        default: transfer(chance(50), 12'($urandom) & 12'h3FC, $urandom, 4'($urandom));
+        default: begin
+          if (chance(50)) begin
+            transfer(1'b0, 12'h300 + 12'(4 * ($urandom % COUNTERS)), '0, '0);
+          end else begin
+            transfer(chance(50), 12'($urandom) & 12'h3FC, $urandom, 4'($urandom));
+          end
+        end
       endcase
       repeat ($urandom % 3) @(negedge clk);
+
+      if (count % LOAD_EVERY == LOAD_EVERY - 1) begin
+        load_counters();
+      end
 
       if (count % 2000 == 1999) begin
         rst_n = 1'b0;
@@ -155,10 +209,12 @@ module bqk_regs_formal_tb;
     end
 
     $display(
-        "formal regs testbench: %0d applies, %0d ignored, %0d in soft reset, %0d returned in soft reset, %0d busy reads",
-        accepted, ignored, accepted_in_soft_rst, done_in_soft_rst, busy_reads);
+        "formal regs testbench: %0d applies, %0d ignored, %0d in soft reset, %0d returned in soft reset, %0d busy reads, %0d events held at the maximum, %0d clears at the maximum, %0d reads of a maximum",
+        accepted, ignored, accepted_in_soft_rst, done_in_soft_rst, busy_reads, held_at_maximum,
+        cleared_at_maximum, maximum_reads);
     if (accepted == 0 || ignored == 0 || accepted_in_soft_rst == 0 || done_in_soft_rst == 0
-        || busy_reads == 0) begin
+        || busy_reads == 0 || held_at_maximum == 0 || cleared_at_maximum == 0
+        || maximum_reads == 0) begin
       $error("formal regs testbench: stimulus missed an event class");
     end
     $finish;
