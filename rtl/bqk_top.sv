@@ -553,4 +553,25 @@ module bqk_top
       .o_drop    (drop)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb @(posedge i_clk);
+  endclocking
+
+  // Nothing is offered or accepted at the ports during reset
+  assert property (!i_rst_n |-> !o_tvalid && !o_pready)
+  else $error("bqk_top: port active during reset");
+
+  // Control outputs known out of reset
+  assert property (disable iff (!i_rst_n) !$isunknown({o_tvalid, o_tlast, o_pready, o_irq}))
+  else $error("bqk_top: control output unknown");
+
+  assert property (disable iff (!i_rst_n) o_pready |-> !$isunknown(o_pslverr))
+  else $error("bqk_top: PSLVERR unknown");
+
+  // Every beat is a whole block
+  assert property (disable iff (!i_rst_n) o_tvalid |-> o_tlast && o_tkeep[0])
+  else $error("bqk_top: partial beat");
+`endif
+
 endmodule
