@@ -8,14 +8,6 @@ def _as_int(value):
     return np.asarray(value, dtype=np.int64)
 
 
-def round_shift(value, shift):
-    """Drop ``shift`` fraction bits: add half an LSB, then truncate."""
-    value = _as_int(value)
-    if shift <= 0:
-        return value << (-shift)
-    return (value + (1 << (shift - 1))) >> shift
-
-
 def floor_shift(value, shift):
     """Arithmetic shift right without rounding (truncate toward -inf)."""
     value = _as_int(value)

@@ -6,10 +6,8 @@ import numpy as np
 
 from model.fixed import floor_shift, is_saturated, leading_one, saturate, to_signed
 
-ADC_W = 8
 INT_W = 12
 IREF = 256
-LOG_W = 12
 PHASE_W = 12
 FIELD_W = 10
 NCO_W = 32
@@ -115,17 +113,6 @@ DECIM_CENTRE = 512
 DECIM_CONSTANTS = (304, -48)  # G_0, G_1 on the pair sums z[2n-(2k+1)] + z[2n+(2k+1)]
 
 
-def radix4_digits(constant):
-    """Offset radix-4 digits {-2, -1, 0, 1}, least significant first."""
-    digits = []
-    while constant != 0:
-        remainder = constant % 4
-        digit = remainder if remainder < 2 else remainder - 4
-        digits.append(digit)
-        constant = (constant - digit) // 4
-    return digits
-
-
 # ARITHMETIC
 def ingress_samples(codes, dark_level, gain):
     """Dark subtract, gain multiply, round and saturate; returns (int, clip)."""
@@ -197,10 +184,6 @@ def decim_rounded(samples, centre_start, lanes):
         offset = 2 * index + 1
         total = total + constant * (samples[k - offset] + samples[k + offset])
     return floor_shift(total + (1 << 9), 10)
-
-
-def decim_block(samples, centre_start, lanes):
-    return saturate(decim_rounded(samples, centre_start, lanes), FIELD_W)
 
 
 def exp_samples(log_amp):

@@ -109,11 +109,6 @@ def find_lag(measured, reference):
     return lag, gain
 
 
-def quarter_turns(gain):
-    """Nearest multiple of 90 degrees to the angle of a complex gain."""
-    return int(np.round(np.angle(gain) / (np.pi / 2))) % 4
-
-
 # SOFT SYMBOL ERRORS
 def decisions(values, limit=3):
     return np.clip(2 * np.floor(values / 2) + 1, -limit, limit)

@@ -11,6 +11,7 @@ from cocotb.utils import get_sim_time
 
 from apb import ApbMaster
 from model import float_rx, recon, stimulus
+from model import regs as rm
 from model.fixed import pack_lanes, unpack_lanes, to_signed
 from model.recon import Cycle, ReconConfig
 
@@ -21,72 +22,28 @@ PERIOD_PS = 2500
 SPAN = -(-31 // LANES)
 
 # REGISTERS
-CTRL = 0x008
-CMD = 0x00C
-STATUS = 0x010
-AGC_CTRL = 0x100
-AGC_GAIN_SET = 0x104
-DARK_LEVEL = 0x108
-LOG_FLOOR = 0x10C
-CARRIER_CTRL = 0x110
-CARRIER_SET = 0x114
-NCO_FREQ = 0x118
-CLIP_COUNT = 0x300
-FLOOR_COUNT = 0x304
-LOST_VALID_COUNT = 0x308
-AGC_GAIN = 0x380
-CARRIER_EST = 0x384
-
-CMD_APPLY = 1
-CMD_CLEAR_COUNTERS = 4
-STATUS_APPLY_BUSY = 1
-
-SHADOW_RESET = {
-    AGC_CTRL: 0x90,
-    AGC_GAIN_SET: 0x100,
-    DARK_LEVEL: 0,
-    LOG_FLOOR: 1,
-    CARRIER_CTRL: 0x70,
-    CARRIER_SET: 0,
-    NCO_FREQ: 0,
-}
-SHADOW_MASK = {
-    AGC_CTRL: 0xF3,
-    AGC_GAIN_SET: 0xFFF,
-    DARK_LEVEL: 0xFF,
-    LOG_FLOOR: 0xFFF,
-    CARRIER_CTRL: 0xF3,
-    CARRIER_SET: 0x3FF,
-    NCO_FREQ: 0xFFFFFFFF,
-}
-
-LOOP_SHIFT_MIN = {AGC_CTRL: 3, CARRIER_CTRL: 2}
-
-
-def merge_bytes(old, data, strobe):
-    value = old
-    for byte in range(4):
-        if strobe >> byte & 1:
-            mask = 0xFF << (8 * byte)
-            value = (value & ~mask) | (data & mask)
-    return value
+RECON_SHADOWS = (rm.AGC_CTRL, rm.AGC_GAIN_SET, rm.DARK_LEVEL, rm.LOG_FLOOR, rm.CARRIER_CTRL,
+                 rm.CARRIER_SET, rm.NCO_FREQ)
+SHADOW_RESET = {address: rm.SHADOWS[address][0] for address in RECON_SHADOWS}
+SHADOW_MASK = {address: rm.SHADOWS[address][1] for address in RECON_SHADOWS}
+LOOP_SHIFT_MIN = {rm.AGC_CTRL: rm.AGC_LOOP_SHIFT_MIN, rm.CARRIER_CTRL: rm.CARRIER_LOOP_SHIFT_MIN}
 
 
 def decode_shadows(shadows):
     config = ReconConfig()
-    agc = shadows[AGC_CTRL]
+    agc = shadows[rm.AGC_CTRL]
     config.agc.freeze = agc & 1
     config.agc.override = agc >> 1 & 1
     config.agc.loop_shift = agc >> 4 & 0xF
-    config.agc.gain_set = shadows[AGC_GAIN_SET]
-    config.agc.dark_level = shadows[DARK_LEVEL]
-    config.log.floor_level = shadows[LOG_FLOOR]
-    carrier = shadows[CARRIER_CTRL]
+    config.agc.gain_set = shadows[rm.AGC_GAIN_SET]
+    config.agc.dark_level = shadows[rm.DARK_LEVEL]
+    config.log.floor_level = shadows[rm.LOG_FLOOR]
+    carrier = shadows[rm.CARRIER_CTRL]
     config.carrier.freeze = carrier & 1
     config.carrier.override = carrier >> 1 & 1
     config.carrier.loop_shift = carrier >> 4 & 0xF
-    config.carrier.level_set = to_signed(shadows[CARRIER_SET], 10)
-    config.nco.freq = shadows[NCO_FREQ]
+    config.carrier.level_set = to_signed(shadows[rm.CARRIER_SET], 10)
+    config.nco.freq = shadows[rm.NCO_FREQ]
     return config
 
 
@@ -307,18 +264,18 @@ class ReconEnv:
     def note_write(self, cycle, address, data, strobe):
         address &= 0xFFC
         if address in self.shadows:
-            value = merge_bytes(self.shadows[address], data, strobe) & SHADOW_MASK[address]
+            value = rm.merge_bytes(self.shadows[address], data, strobe) & SHADOW_MASK[address]
             if address in LOOP_SHIFT_MIN and strobe & 0x1:
                 least = LOOP_SHIFT_MIN[address]
                 value = (value & ~0xF0) | max(value >> 4 & 0xF, least) << 4
-            if address == LOG_FLOOR and strobe & 0x3:
+            if address == rm.LOG_FLOOR and strobe & 0x3:
                 value = min(max(value, 1), 2047)
             self.shadows[address] = value
-        elif address == CTRL and strobe & 1:
+        elif address == rm.CTRL and strobe & 1:
             self.ctrl_events[cycle] = data & 1
-        elif address == CMD and strobe & 1 and data & CMD_APPLY:
+        elif address == rm.CMD and strobe & 1 and data & rm.CMD_APPLY:
             self.apply_events[cycle] = decode_shadows(self.shadows)
-        elif address == CMD and strobe & 1 and data & CMD_CLEAR_COUNTERS:
+        elif address == rm.CMD and strobe & 1 and data & rm.CMD_CLEAR_COUNTERS:
             pass
 
     async def write(self, address, data, strobe=0xF, aligned=False):
@@ -331,8 +288,8 @@ class ReconEnv:
 
     async def wait_not_busy(self, limit=400):
         for _ in range(limit):
-            status = await self.read(STATUS)
-            if not status & STATUS_APPLY_BUSY:
+            status = await self.read(rm.STATUS)
+            if not status & rm.STATUS_APPLY_BUSY:
                 return
         raise AssertionError("STATUS.APPLY_BUSY stayed set")
 
@@ -341,7 +298,7 @@ class ReconEnv:
         await self.wait_not_busy()
         for address, value in settings.items():
             await self.write(address, value)
-        await self.write(CMD, CMD_APPLY)
+        await self.write(rm.CMD, rm.CMD_APPLY)
 
     async def reset(self, cycles=4):
         self.queue.extend([{"valid": 0, "data": None, "rst_n": 0}] * cycles)
@@ -355,9 +312,9 @@ class ReconEnv:
         """Counters against the model's totals since the last i_rst_n; the
         pipeline must be drained first."""
         seen = {
-            "clip": await self.read(CLIP_COUNT),
-            "floor": await self.read(FLOOR_COUNT),
-            "lost": await self.read(LOST_VALID_COUNT),
+            "clip": await self.read(rm.CLIP_COUNT),
+            "floor": await self.read(rm.FLOOR_COUNT),
+            "lost": await self.read(rm.LOST_VALID_COUNT),
         }
         self.dut._log.info(f"{self.name}: counters {seen}, model {self.counter_totals}")
         assert seen == self.counter_totals, f"counters {seen}, model {self.counter_totals}"
@@ -398,23 +355,23 @@ def random_settings(rng, link_word):
     """A random but sensible set of shadows for units 1 to 5."""
     loop_shift = int(rng.integers(0, 4)) if LANES <= 28 else int(rng.integers(2, 6))
     return {
-        AGC_CTRL: int(rng.integers(0, 4)) | loop_shift << 4,
-        AGC_GAIN_SET: int(rng.integers(0x300, 0x500)),
-        DARK_LEVEL: int(rng.integers(0, 12)),
-        LOG_FLOOR: int(rng.integers(1, 80)),
-        CARRIER_CTRL: int(rng.integers(0, 4)) | int(rng.integers(1, 5)) << 4,
-        CARRIER_SET: int(rng.integers(80, 130)),
-        NCO_FREQ: (link_word + int(rng.integers(-2 ** 24, 2 ** 24))) % (1 << 32),
+        rm.AGC_CTRL: int(rng.integers(0, 4)) | loop_shift << 4,
+        rm.AGC_GAIN_SET: int(rng.integers(0x300, 0x500)),
+        rm.DARK_LEVEL: int(rng.integers(0, 12)),
+        rm.LOG_FLOOR: int(rng.integers(1, 80)),
+        rm.CARRIER_CTRL: int(rng.integers(0, 4)) | int(rng.integers(1, 5)) << 4,
+        rm.CARRIER_SET: int(rng.integers(80, 130)),
+        rm.NCO_FREQ: (link_word + int(rng.integers(-2 ** 24, 2 ** 24))) % (1 << 32),
     }
 
 
 def base_settings(link_word, gain=0x400):
     carrier_shift = 1 if LANES > 28 else 0
     return {
-        AGC_CTRL: 0x02 | 0x80,  # override
-        AGC_GAIN_SET: gain,
-        CARRIER_CTRL: carrier_shift << 4,
-        NCO_FREQ: link_word,
+        rm.AGC_CTRL: 0x02 | 0x80,  # override
+        rm.AGC_GAIN_SET: gain,
+        rm.CARRIER_CTRL: carrier_shift << 4,
+        rm.NCO_FREQ: link_word,
     }
 
 
@@ -451,15 +408,15 @@ async def test_negative_intensity_and_floor(dut):
     link = link_codes(rng, 3000, adc_scale=20.0, snr_db=12)
     env.background = env.stream_source(link.codes)
     env.keep_records = True
-    await env.apply({AGC_CTRL: 0x82, AGC_GAIN_SET: 0x800, DARK_LEVEL: 18, LOG_FLOOR: 1})
+    await env.apply({rm.AGC_CTRL: 0x82, rm.AGC_GAIN_SET: 0x800, rm.DARK_LEVEL: 18, rm.LOG_FLOOR: 1})
     await env.cycles(40)
     for floor in (0, 64, 2047, 3000, 300):
-        await env.apply({LOG_FLOOR: floor, DARK_LEVEL: int(rng.integers(10, 40))})
+        await env.apply({rm.LOG_FLOOR: floor, rm.DARK_LEVEL: int(rng.integers(10, 40))})
         await env.cycles(30)
     env.background = env.idle_source()
     await env.drain()
-    floors = await env.read(FLOOR_COUNT)
-    clips = await env.read(CLIP_COUNT)
+    floors = await env.read(rm.FLOOR_COUNT)
+    clips = await env.read(rm.CLIP_COUNT)
     dut._log.info(f"FLOOR_COUNT {floors} (model {env.counter_totals['floor']}), "
                   f"CLIP_COUNT {clips} (model {env.counter_totals['clip']})")
     intensity = np.concatenate([buses[0] for _, buses, _ in env.records["ingress"]])
@@ -511,7 +468,7 @@ async def test_phase_wrap_at_seam(dut):
                     crossings.append(cycle)
             last["cycle"], last["data"] = cycle, expected.data
     env.watchers.append(watch_phase)
-    await env.apply({AGC_CTRL: 0x82, AGC_GAIN_SET: gain})
+    await env.apply({rm.AGC_CTRL: 0x82, rm.AGC_GAIN_SET: gain})
     await env.cycles(12 * 4 * 2 if SHORT else 30 * 4 * 2)
     env.background = env.idle_source()
     await env.drain()
@@ -535,14 +492,14 @@ async def test_nco_word_change(dut):
     for change in range(4 if SHORT else 8):
         await env.cycles(int(rng.integers(5, 25)))
         new_word = int(rng.integers(0, 1 << 32)) if change % 2 else word
-        await env.write(NCO_FREQ, new_word)
+        await env.write(rm.NCO_FREQ, new_word)
         await env.wait_not_busy()
-        await env.write(CMD, CMD_APPLY)
+        await env.write(rm.CMD, rm.CMD_APPLY)
 
     # carrier override, seen on the monitor
-    await env.apply({CARRIER_CTRL: 0x02, CARRIER_SET: 0x3C0})
+    await env.apply({rm.CARRIER_CTRL: 0x02, rm.CARRIER_SET: 0x3C0})
     await env.cycles(30)
-    level = await env.read(CARRIER_EST)
+    level = await env.read(rm.CARRIER_EST)
     dut._log.info(f"CARRIER_EST 0x{level:03x} under override")
     assert level == 0x3C0, f"CARRIER_EST 0x{level:03x}, 0x3c0 expected"
     env.background = env.idle_source()
@@ -589,13 +546,13 @@ async def test_hard_reset_under_traffic(dut):
         else:
             await released.wait()
             expected_waits = 0
-        result = await env.write(NCO_FREQ, word, aligned=True)
+        result = await env.write(rm.NCO_FREQ, word, aligned=True)
         env.watchers.remove(watch)
         dut._log.info(f"write after i_rst_n: {result.wait_states} wait states")
         assert result.wait_states == expected_waits, (
             f"APB write starting {'in' if setup_in_reset else 'after'} reset took "
             f"{result.wait_states} wait states, {expected_waits} expected")
-        readback = await env.read(NCO_FREQ)
+        readback = await env.read(rm.NCO_FREQ)
         assert readback == word, f"NCO_FREQ read back 0x{readback:08x}"
         await env.apply(base_settings(word))
         await env.cycles(int(rng.integers(30, 50)))
@@ -619,21 +576,21 @@ async def test_soft_reset_under_traffic(dut):
     await env.apply(base_settings(word))
     await env.cycles(40)
     for hold in (0, 3, 12):
-        await env.write(CTRL, 1)
+        await env.write(rm.CTRL, 1)
         if hold == 12:
-            await env.apply({DARK_LEVEL: 3, NCO_FREQ: word ^ 0x1000})
+            await env.apply({rm.DARK_LEVEL: 3, rm.NCO_FREQ: word ^ 0x1000})
         await env.cycles(hold)
-        await env.write(CTRL, 0)
+        await env.write(rm.CTRL, 0)
         env.reset_ends.append(env.edge_cycle_now() + 1)
         env.first_valid_after.append(None)
         # back to back, so the setup phase is the first cycle after the soft reset
-        result = await env.write(NCO_FREQ, word ^ 0x5A5A)
+        result = await env.write(rm.NCO_FREQ, word ^ 0x5A5A)
         assert result.wait_states == 0, "soft reset must not stall the APB port"
-        readback = await env.read(NCO_FREQ)
+        readback = await env.read(rm.NCO_FREQ)
         assert readback == word ^ 0x5A5A, f"NCO_FREQ read back 0x{readback:08x}"
-        status = await env.read(STATUS)
+        status = await env.read(rm.STATUS)
         assert not status & 0x8, "STATUS.SOFT_RST still set"
-        await env.apply({NCO_FREQ: word})
+        await env.apply({rm.NCO_FREQ: word})
         await env.cycles(int(rng.integers(30, 50)))
     env.background = env.idle_source()
     await env.drain()
@@ -659,7 +616,7 @@ async def test_adc_gaps(dut):
         await env.cycles(gap + int(rng.integers(3, 3 * SPAN + 12)))
     env.background = env.idle_source()
     await env.drain()
-    gaps = await env.read(LOST_VALID_COUNT)
+    gaps = await env.read(rm.LOST_VALID_COUNT)
     dut._log.info(f"LOST_VALID_COUNT {gaps}, model {env.counter_totals['lost']}")
     # six gaps and the end of traffic
     assert env.counter_totals["lost"] == 7, "model counted the gaps wrongly"
@@ -682,30 +639,30 @@ async def test_agc_loop(dut):
     word = stimulus.offset_word(link.offset_hz, negate=False)
     env.background = env.stream_source(codes)
     shifts = (0, 1, 3) if LANES <= 28 else (3, 5)
-    await env.apply({AGC_CTRL: shifts[0] << 4, NCO_FREQ: word})
+    await env.apply({rm.AGC_CTRL: shifts[0] << 4, rm.NCO_FREQ: word})
     await env.cycles(60)
     for shift in shifts[1:]:
-        await env.apply({AGC_CTRL: shift << 4})
+        await env.apply({rm.AGC_CTRL: shift << 4})
         await env.cycles(40)
 
     # freeze holds the gain, which the monitor must show
-    await env.apply({AGC_CTRL: 0x01 | shifts[-1] << 4})
+    await env.apply({rm.AGC_CTRL: 0x01 | shifts[-1] << 4})
     await env.cycles(40)
     frozen = env.model.ingress.gain()
-    monitor = await env.read(AGC_GAIN)
+    monitor = await env.read(rm.AGC_GAIN)
     dut._log.info(f"frozen gain 0x{frozen:03x}, AGC_GAIN 0x{monitor:03x}")
     assert monitor == frozen, "AGC_GAIN differs from the model's frozen gain"
 
     # override, with a gain that saturates part of the samples
-    await env.apply({AGC_CTRL: 0x02 | shifts[-1] << 4, AGC_GAIN_SET: 0xF00})
+    await env.apply({rm.AGC_CTRL: 0x02 | shifts[-1] << 4, rm.AGC_GAIN_SET: 0xF00})
     await env.cycles(40)
-    monitor = await env.read(AGC_GAIN)
+    monitor = await env.read(rm.AGC_GAIN)
     assert monitor == 0xF00, f"AGC_GAIN 0x{monitor:03x} under override"
-    await env.apply({AGC_CTRL: shifts[-1] << 4})
+    await env.apply({rm.AGC_CTRL: shifts[-1] << 4})
     await env.cycles(40)
     env.background = env.idle_source()
     await env.drain()
-    clips = await env.read(CLIP_COUNT)
+    clips = await env.read(rm.CLIP_COUNT)
     dut._log.info(f"CLIP_COUNT {clips}, model {env.counter_totals['clip']}")
     assert env.counter_totals["clip"] > 0
     assert clips == env.counter_totals["clip"], "CLIP_COUNT differs from the model"
@@ -731,7 +688,7 @@ async def test_field_accuracy(dut):
     env.background = env.idle_source()
     await env.drain()
     await env.check_counters()
-    report = field_error_report(env, link, word)
+    report = field_error_report(env, link)
     text = json.dumps(report, indent=2)
     dut._log.info("field error:\n" + text)
     dut._log.info(f"baseband error against the same 63 taps, NCO at the link offset: "
@@ -744,7 +701,7 @@ async def test_field_accuracy(dut):
     assert report["penalty_same_taps_db"] < 0.5, "fixed-point field costs 0.5 dB or more"
 
 
-def field_error_report(env, link, word):
+def field_error_report(env, link):
     latency = env.model.latencies
     to_field = latency["log"] + latency["hilbert"] + latency["field"]
     intensity = {cycle: buses[0] for cycle, buses, _ in env.records["ingress"]}

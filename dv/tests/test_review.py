@@ -10,6 +10,7 @@ from cocotb.utils import get_sim_time
 
 from apb import ApbMaster
 from model import equalizer as eq
+from model import regs as rm
 from model import stimulus, targets
 from test_equalizer import EqEnv
 
@@ -20,43 +21,13 @@ PERIOD_PS = 2500
 RESULTS = Path("review.tsv")
 SHORT = LANES > 14  # the full-size suite runs only the stability case, which needs 140
 
-# REGISTERS
-CTRL = 0x008
-CMD = 0x00C
-STATUS = 0x010
-IRQ_STATUS = 0x014
-AGC_CTRL = 0x100
-AGC_GAIN_SET = 0x104
-CARRIER_CTRL = 0x110
-NCO_FREQ = 0x118
-FFE_CTRL = 0x120
-LMS_CTRL = 0x130
-GUARD_CTRL = 0x13C
-CPR_CTRL = 0x140
-DEMAP_CTRL = 0x144
-TAP_INDEX = 0x200
-TAP_WDATA = 0x204
-SNAP_INDEX = 0x210
-SNAP_DATA = 0x214
-DROP_COUNT = 0x30C
-SLIP_COUNT = 0x310
-MODE_CHANGE_COUNT = 0x314
-MSE = 0x388
-CPR_PHASE = 0x390
-
-CMD_APPLY = 1
-CMD_SNAPSHOT = 2
-STATUS_APPLY_BUSY = 1 << 0
-STATUS_DD_MODE = 1 << 2
-IRQ_DROP = 1 << 1
-IRQ_TAP_SAT = 1 << 4
+# STREAM FLAGS
 TUSER_DISC = 1
 TUSER_SLIP = 2
 
 # LIMITS FROM THE SPECIFICATION
-MSE_ENTER_RESET = 0x066E  # -16 dB, LMS_MSE_ENTER reset value
-CARRIER_SHIFT_RESET = 7
-GUARD_THRESH_MIN = 48
+MSE_ENTER_RESET = rm.SHADOWS[rm.LMS_MSE_ENTER][0]  # -16 dB
+CARRIER_SHIFT_RESET = rm.SHADOWS[rm.CARRIER_CTRL][0] >> 4
 BUFFER_DEPTH = 8
 LATENCY_14 = 47  # ADC port to o_tdata at 14 lanes, design notes
 
@@ -208,7 +179,7 @@ class ReviewEnv:
 
     async def wait_not_busy(self, limit=200):
         for _ in range(limit):
-            if not await self.read(STATUS) & STATUS_APPLY_BUSY:
+            if not await self.read(rm.STATUS) & rm.STATUS_APPLY_BUSY:
                 return
         raise AssertionError("STATUS.APPLY_BUSY stayed set")
 
@@ -218,24 +189,24 @@ class ReviewEnv:
         await self.wait_not_busy()
         for address, value in settings.items():
             await self.write(address, value)
-        return await self.write(CMD, CMD_APPLY)
+        return await self.write(rm.CMD, rm.CMD_APPLY)
 
     async def load_bank(self, bank, taps, p):
         await self.wait_not_busy()
         for index, word in enumerate(targets.tap_words(taps)):
-            await self.write(TAP_INDEX, index | bank << 8)
-            await self.write(TAP_WDATA, word)
-        await self.write(TAP_INDEX, targets.TAPS | bank << 8)
-        await self.write(TAP_WDATA, p)
+            await self.write(rm.TAP_INDEX, index | bank << 8)
+            await self.write(rm.TAP_WDATA, word)
+        await self.write(rm.TAP_INDEX, targets.TAPS | bank << 8)
+        await self.write(rm.TAP_WDATA, p)
 
     async def active_bank(self):
-        return await self.read(STATUS) >> 4 & 1
+        return await self.read(rm.STATUS) >> 4 & 1
 
     async def swap_to(self, taps, p, settings=None):
         """Preload the inactive bank and make it active; returns the tag cycle."""
         bank = 1 - await self.active_bank()
         await self.load_bank(bank, taps, p)
-        tag = await self.apply({**(settings or {}), FFE_CTRL: bank})
+        tag = await self.apply({**(settings or {}), rm.FFE_CTRL: bank})
         await self.wait_not_busy()
         return tag
 
@@ -246,9 +217,9 @@ class ReviewEnv:
         The NCO phase and every tracker restart with the soft reset, so every
         restart sees the same baseband rotation and differs only in the taps.
         """
-        await self.write(CTRL, 1)
+        await self.write(rm.CTRL, 1)
         await self.swap_to(taps, p, settings)
-        release = await self.write(CTRL, 0)
+        release = await self.write(rm.CTRL, 0)
         origin = release + 4
         self.play(words or self.segments[-1][2], origin)
         return origin
@@ -256,7 +227,7 @@ class ReviewEnv:
     async def mse_reading(self, reads=8, spacing=8):
         values = []
         for _ in range(reads):
-            values.append(await self.read(MSE))
+            values.append(await self.read(rm.MSE))
             await self.cycles(spacing)
         return float(np.mean(values))
 
@@ -277,10 +248,10 @@ def base_settings(link, carrier_shift=None):
         carrier_shift = 4 if LANES <= 28 else 2
     gain = int(round(256 * 256 / np.mean(link.codes)))
     return {
-        AGC_CTRL: 0x82,
-        AGC_GAIN_SET: gain,
-        CARRIER_CTRL: carrier_shift << 4,
-        NCO_FREQ: stimulus.offset_word(link.offset_hz, negate=False),
+        rm.AGC_CTRL: 0x82,
+        rm.AGC_GAIN_SET: gain,
+        rm.CARRIER_CTRL: carrier_shift << 4,
+        rm.NCO_FREQ: stimulus.offset_word(link.offset_hz, negate=False),
     }
 
 
@@ -350,7 +321,7 @@ def wrap_quadrant(angle):
 async def wait_dd(env, origin, limit_blocks, poll=16):
     """Blocks from the stream restart until STATUS.DD_MODE, or None."""
     while env.cycle_now() - origin < limit_blocks:
-        if await env.read(STATUS) & STATUS_DD_MODE:
+        if await env.read(rm.STATUS) & rm.STATUS_DD_MODE:
             return env.cycle_now() - origin
         await env.cycles(poll)
     return None
@@ -400,7 +371,7 @@ async def test_startup_phases(dut):
     for angle in phases:
         _, blocks, measured = await start_at_phase(env, link, taps, p, angle)
         mse = await env.mse_reading()
-        theta = await env.read(CPR_PHASE) * 360.0 / 4096
+        theta = await env.read(rm.CPR_PHASE) * 360.0 / 4096
         env.log(f"start {angle:.1f} deg (measured {measured:.1f}, {wrap_quadrant(measured):.1f} "
                 f"in the quadrant): DD mode after {blocks} blocks, MSE {mse_db(mse):.2f} dB, "
                 f"theta {theta:.1f} deg")
@@ -424,7 +395,7 @@ async def test_false_lock_30deg(dut):
     origin, blocks, measured = await start_at_phase(env, link, taps, p, 30.0)
     await env.cycles(300)
     mse = await env.mse_reading(reads=16)
-    theta = await env.read(CPR_PHASE) * 360.0 / 4096
+    theta = await env.read(rm.CPR_PHASE) * 360.0 / 4096
     _, z = await symbol_stream(env, "u_cpr", "o_z_i", "o_z_q", 200)
     _, reference = rotation_against(z, link)
     data = db(float(np.mean(targets.data_mse(z, reference))))
@@ -453,11 +424,11 @@ async def test_power_step_frozen_agc(dut):
     origin, blocks, _ = await start_at_phase(env, link, taps, p, 0.0)
     assert blocks is not None, "no decision-directed mode before the power steps"
     await env.cycles(300)
-    await env.apply({AGC_CTRL: 0x81})
+    await env.apply({rm.AGC_CTRL: 0x81})
     await env.wait_not_busy()
     await env.cycles(100)
     before = await env.mse_reading(reads=16)
-    changes_before = await env.read(MODE_CHANGE_COUNT)
+    changes_before = await env.read(rm.MODE_CHANGE_COUNT)
     env.log(f"AGC frozen, DD mode, MSE {mse_db(before):.2f} dB")
 
     failures = []
@@ -471,13 +442,13 @@ async def test_power_step_frozen_agc(dut):
         readings = []
         for _ in range(40):
             await env.cycles(12)
-            mse = await env.read(MSE)
-            status = await env.read(STATUS)
+            mse = await env.read(rm.MSE)
+            status = await env.read(rm.STATUS)
             worst = max(worst, mse)
-            dd_held &= bool(status & STATUS_DD_MODE)
+            dd_held &= bool(status & rm.STATUS_DD_MODE)
             readings.append(mse)
         after = await env.mse_reading(reads=16)
-        changes = await env.read(MODE_CHANGE_COUNT) - changes_before
+        changes = await env.read(rm.MODE_CHANGE_COUNT) - changes_before
         blocks_run = env.cycle_now() - step
         growth = mse_db(after) - mse_db(before)
         passed = dd_held and changes == 0 and growth <= 1.0
@@ -532,12 +503,12 @@ async def test_rotation_steps(dut):
     tilt = 90.0 + 7.0
     await start_at_phase(env, link, taps, p, tilt)
     await env.cycles(200)
-    theta = await env.read(CPR_PHASE) * 360.0 / 4096
+    theta = await env.read(rm.CPR_PHASE) * 360.0 / 4096
     # j^r undoes a lock at tilt - theta when r * 90 + tilt - theta is a whole turn
     predicted = int(np.round((theta - tilt) / 90.0)) % 4
     agreements = []
     for rotation in range(4):
-        tag = await env.apply({DEMAP_CTRL: rotation << 8})
+        tag = await env.apply({rm.DEMAP_CTRL: rotation << 8})
         await env.wait_not_busy()
         await env.cycles(20)
         first = len(env.beats)
@@ -591,21 +562,21 @@ async def test_swap_discontinuity(dut):
             failures.append(f"swap {turn}: {latency}")
 
     # swap inside a stall past the buffer depth
-    drops_before = await env.read(DROP_COUNT)
-    await env.write(IRQ_STATUS, IRQ_DROP)
+    drops_before = await env.read(rm.DROP_COUNT)
+    await env.write(rm.IRQ_STATUS, 1 << rm.IRQ_DROP)
     bank = 1 - await env.active_bank()
     await env.load_bank(bank, taps, p)
     await env.wait_not_busy()
     mark = len(env.beats)
-    tag = await env.apply({FFE_CTRL: bank})
+    tag = await env.apply({rm.FFE_CTRL: bank})
     arrival = tag + LATENCY_14 - 2  # the swapped block reaches the buffer
     stall_cycles = 30
     stall_start = arrival - 15
     env.tready = lambda cycle: 0 if stall_start <= cycle < stall_start + stall_cycles else 1
     await env.cycles(stall_start + stall_cycles + 60 - env.cycle_now())
     env.tready = 1
-    drops = await env.read(DROP_COUNT) - drops_before
-    irq = await env.read(IRQ_STATUS)
+    drops = await env.read(rm.DROP_COUNT) - drops_before
+    irq = await env.read(rm.IRQ_STATUS)
     after = [(cycle, user) for cycle, user, _ in env.beats[mark:] if cycle >= stall_start]
     users = [user for _, user in after]
     first_disc = users.index(next(u for u in users if u & TUSER_DISC)) if any(
@@ -613,7 +584,7 @@ async def test_swap_discontinuity(dut):
     disc_count = sum(1 for user in users if user & TUSER_DISC)
     ok = (first_disc == BUFFER_DEPTH and disc_count == 1
           and stall_cycles - BUFFER_DEPTH - 2 <= drops <= stall_cycles - BUFFER_DEPTH + 3
-          and irq & IRQ_DROP and not env.stability_errors)
+          and irq & (1 << rm.IRQ_DROP) and not env.stability_errors)
     env.log(f"stall cycles {stall_start}..{stall_start + stall_cycles - 1}, swap tag {tag}, "
             f"swapped block reaches the buffer near {arrival}; drops {drops}; beats after the "
             f"stall with discontinuity at positions "
@@ -653,8 +624,8 @@ async def test_lms_stability(dut):
     # replays the stream from its first word, and adaptation starts only
     # after the hold that follows the soft reset of the restart.
     async def restart_frozen(step_k):
-        origin = await env.restart(taps, p, {LMS_CTRL: lms_ctrl(step_k=step_k, freeze=1,
-                                                                force_mode=2)})
+        origin = await env.restart(taps, p, {rm.LMS_CTRL: lms_ctrl(step_k=step_k, freeze=1,
+                                                                   force_mode=2)})
         await env.cycles(max(0, origin - env.cycle_now()) + eq.RESET_HOLD + 60)
 
     # frozen taps over the whole window, for the same symbols
@@ -666,10 +637,10 @@ async def test_lms_stability(dut):
     for step_k in (6, 16):
         await restart_frozen(step_k)
         _, z_frozen = await symbol_stream(env, "u_cpr", "o_z_i", "o_z_q", 80)
-        await env.write(IRQ_STATUS, IRQ_TAP_SAT)
-        await env.apply({LMS_CTRL: lms_ctrl(step_k=step_k, force_mode=2)})
+        await env.write(rm.IRQ_STATUS, 1 << rm.IRQ_TAP_SAT)
+        await env.apply({rm.LMS_CTRL: lms_ctrl(step_k=step_k, force_mode=2)})
         _, z = await symbol_stream(env, "u_cpr", "o_z_i", "o_z_q", blocks)
-        irq = await env.read(IRQ_STATUS)
+        irq = await env.read(rm.IRQ_STATUS)
 
         _, frozen_mse = block_mse(z_frozen[-50:])
         lag, mse = block_mse(z)
@@ -682,7 +653,7 @@ async def test_lms_stability(dut):
         late = db(float(np.mean(mse[-50:])))
         growth = late - db(float(np.mean(same[-50:])))
         window_growth = late - db(float(np.mean(frozen_mse)))
-        saturated = bool(irq & IRQ_TAP_SAT)
+        saturated = bool(irq & (1 << rm.IRQ_TAP_SAT))
         passed = aligned and growth <= 1.0 and window_growth <= 1.0 and not saturated
         env.log(f"k = {step_k}: per 50 blocks adapting "
                 + ", ".join(f"{value:.2f}" for value in trace)
@@ -718,8 +689,8 @@ async def test_guard_cases(dut):
     # no guard shift is decided in the hold after the soft reset of the calibration
     await env.cycles(eq.RESET_HOLD)
     holdoff = 255
-    settings = {LMS_CTRL: lms_ctrl(freeze=1, guard_en=1),
-                GUARD_CTRL: GUARD_THRESH_MIN | holdoff << 16}
+    settings = {rm.LMS_CTRL: lms_ctrl(freeze=1, guard_en=1),
+                rm.GUARD_CTRL: rm.GUARD_THRESH_MIN | holdoff << 16}
     env.flag("shift", env.dut.u_lms.o_shift_valid)
     env.probe("shift_dir", env.dut.u_lms.o_shift_dir, env.dut.u_lms.o_shift_valid)
     failures = []
@@ -729,7 +700,7 @@ async def test_guard_cases(dut):
         await env.swap_to(spike(position), window, settings)
         expected_p = window
         for shift in range(2):
-            slips_before = await env.read(SLIP_COUNT)
+            slips_before = await env.read(rm.SLIP_COUNT)
             mark = len(env.beats)
             deadline = env.cycle_now() + holdoff + 60
             while len(env.flags["shift"][1]) < shifts_before + shift + 1 and \
@@ -737,7 +708,7 @@ async def test_guard_cases(dut):
                 await env.cycles(8)
             seen = len(env.flags["shift"][1]) >= shifts_before + shift + 1
             await env.cycles(60)
-            slips = await env.read(SLIP_COUNT) - slips_before
+            slips = await env.read(rm.SLIP_COUNT) - slips_before
             slip_beats = sum(1 for _, user, _ in env.beats[mark:] if user & TUSER_SLIP)
             expected = int((direction == 1 and expected_p == 0) or
                            (direction == -1 and expected_p == 1))
@@ -790,7 +761,7 @@ def view_words(view):
 async def register_mse(env, reads=16, spacing=8):
     values = []
     for _ in range(reads):
-        values.append(await env.read(MSE))
+        values.append(await env.read(rm.MSE))
         await env.cycles(spacing)
     return float(np.mean(values))
 
@@ -827,19 +798,19 @@ async def test_soft_reset_adaptation(dut):
     for index, word in enumerate(targets.tap_words(taps)):
         await env.tap_write(1, index, word)
     await env.tap_write(1, targets.TAPS, p)
-    await env.apply({FFE_CTRL: 1, CARRIER_CTRL: CARRIER_SHIFT_RESET << 4,
-                     LMS_CTRL: lms_ctrl(step_k=6, freeze=1, force_mode=2)})
+    await env.apply({rm.FFE_CTRL: 1, rm.CARRIER_CTRL: CARRIER_SHIFT_RESET << 4,
+                     rm.LMS_CTRL: lms_ctrl(step_k=6, freeze=1, force_mode=2)})
     await env.wait_not_busy()
     await env.cycles(150)
 
     # steady state at k = 6
-    await env.apply({LMS_CTRL: lms_ctrl(step_k=6, force_mode=2)})
+    await env.apply({rm.LMS_CTRL: lms_ctrl(step_k=6, force_mode=2)})
     await env.wait_not_busy()
     await env.cycles(300)
     before = await register_mse(env)
 
     # soft reset with an update on the port in its first cycle
-    await env.write(CTRL, 1)
+    await env.write(rm.CTRL, 1)
     last_before = env.edge_cycle_now()
     updates = env.model.statistics["updates"]
     words_before = view_words(env.model.views[last_before])
@@ -847,14 +818,14 @@ async def test_soft_reset_adaptation(dut):
     first = env.history.get(last_before + 1)
     presented = bool(first is not None and first.lms.upd_valid
                      and (np.any(first.lms.upd_delta_i) or np.any(first.lms.upd_delta_q)))
-    await env.write(CMD, CMD_SNAPSHOT)
+    await env.write(rm.CMD, rm.CMD_SNAPSHOT)
     await env.cycles(6)
     snapshot = []
     for index in range(targets.TAPS + 1):
-        await env.write(SNAP_INDEX, index)
-        snapshot.append(await env.read(SNAP_DATA))
+        await env.write(rm.SNAP_INDEX, index)
+        snapshot.append(await env.read(rm.SNAP_DATA))
     wanted = [env.model.snapshot_word(index) for index in range(targets.TAPS + 1)]
-    await env.write(CTRL, 0)
+    await env.write(rm.CTRL, 0)
     release = env.edge_cycle_now() + 1
     kept = snapshot == words_before
     env.dut._log.info(f"{name}: update with a nonzero increment on the port in the first "
@@ -909,13 +880,13 @@ async def test_soft_reset_cancels_shift(dut):
     await env.reset()
     env.background = env.stream_source(link.codes)
     holdoff = 64
-    await env.apply({**base_settings(link), LMS_CTRL: lms_ctrl(freeze=1, guard_en=1),
-                     GUARD_CTRL: GUARD_THRESH_MIN | holdoff << 16})
+    await env.apply({**base_settings(link), rm.LMS_CTRL: lms_ctrl(freeze=1, guard_en=1),
+                     rm.GUARD_CTRL: rm.GUARD_THRESH_MIN | holdoff << 16})
     await env.wait_not_busy()
     for index, word in enumerate(targets.tap_words(spike(targets.CENTRE + 2))):
         await env.tap_write(1, index, word)
     await env.tap_write(1, targets.TAPS, 0)
-    await env.apply({FFE_CTRL: 1})
+    await env.apply({rm.FFE_CTRL: 1})
     await env.wait_not_busy()
 
     # The hold-off loaded by the swap runs out first, so the decision cycle
@@ -924,21 +895,21 @@ async def test_soft_reset_cancels_shift(dut):
     while env.model.hold != 1:
         await env.cycles(1)
         assert env.cycle < 4000, "no guard hold-off to wait for"
-    result = await env.apb.transfer(True, CTRL, 1, aligned=True)
-    env.note_write(env.edge_cycle_now(), CTRL, 1, 0xF, result.error)
+    result = await env.apb.transfer(True, rm.CTRL, 1, aligned=True)
+    env.note_write(env.edge_cycle_now(), rm.CTRL, 1, 0xF, result.error)
     last_before = env.edge_cycle_now()
     words_before = view_words(env.model.views[last_before])
     await env.cycles(8)
-    await env.write(CMD, CMD_SNAPSHOT)
+    await env.write(rm.CMD, rm.CMD_SNAPSHOT)
     await env.cycles(6)
     snapshot = []
     for index in range(targets.TAPS + 1):
-        await env.write(SNAP_INDEX, index)
-        snapshot.append(await env.read(SNAP_DATA))
+        await env.write(rm.SNAP_INDEX, index)
+        snapshot.append(await env.read(rm.SNAP_DATA))
     wanted = [env.model.snapshot_word(index) for index in range(targets.TAPS + 1)]
-    await env.write(CTRL, 0)
+    await env.write(rm.CTRL, 0)
     await env.cycles(60)
-    slips = await env.read(SLIP_COUNT)
+    slips = await env.read(rm.SLIP_COUNT)
     cancelled = env.model.statistics["cancelled"]
     shifts = env.model.statistics["shifts"]
     env.dut._log.info(f"{name}: shifts cancelled by the soft reset {cancelled}, shifts made "

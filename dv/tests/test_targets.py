@@ -10,6 +10,7 @@ from cocotb.utils import get_sim_time
 
 from apb import ApbMaster
 from model import float_rx, stimulus, targets
+from model import regs as rm
 
 LANES = int(os.environ.get("BQK_LANES", "140"))
 LOW_CSPR = int(os.environ.get("BQK_LOW_CSPR", "0"))
@@ -27,35 +28,7 @@ ACCURACY_CSPR_DB = 6.0 if LOW_CSPR else 10.0
 CONVERGENCE_SYMBOLS = 30_000
 CONVERGENCE_BOUND_DB = 1.0
 
-# REGISTERS
-CTRL = 0x008
-CMD = 0x00C
-STATUS = 0x010
-IRQ_STATUS = 0x014
-AGC_CTRL = 0x100
-AGC_GAIN_SET = 0x104
-CARRIER_CTRL = 0x110
-NCO_FREQ = 0x118
-FFE_CTRL = 0x120
-LMS_CTRL = 0x130
-LMS_MSE_ENTER = 0x134
-LMS_MSE_EXIT = 0x138
-GUARD_CTRL = 0x13C
-CPR_CTRL = 0x140
-MSE_CTRL = 0x148
-TAP_INDEX = 0x200
-TAP_WDATA = 0x204
-LOST_VALID_COUNT = 0x308
-DROP_COUNT = 0x30C
-SLIP_COUNT = 0x310
-MODE_CHANGE_COUNT = 0x314
-MSE = 0x388
-SNR_DB = 0x38C
-
-CMD_APPLY = 1
-STATUS_APPLY_BUSY = 1
-STATUS_DD_MODE = 4
-IRQ_TAP_SAT = 1 << 4
+# STREAM FLAGS
 TUSER_DISC = 1
 TUSER_SLIP = 2
 
@@ -146,10 +119,6 @@ class TopEnv:
         for _ in range(count):
             await RisingEdge(self.dut.i_clk)
 
-    def adc_block(self, cycle):
-        """Index of the code block presented in ``cycle`` (valid held high)."""
-        return cycle - self.first_adc_cycle
-
     # PROBES
     def probe(self, name, handle, valid):
         self.probes[name] = (handle, valid, [])
@@ -170,7 +139,7 @@ class TopEnv:
 
     async def wait_not_busy(self, limit=200):
         for _ in range(limit):
-            if not await self.read(STATUS) & STATUS_APPLY_BUSY:
+            if not await self.read(rm.STATUS) & rm.STATUS_APPLY_BUSY:
                 return
         raise AssertionError("STATUS.APPLY_BUSY stayed set")
 
@@ -181,15 +150,15 @@ class TopEnv:
             await self.write(address, value)
         # The tag joins the slot presented in the cycle after the APPLY
         # access, which is the cycle that starts at the edge the write ends on.
-        return await self.write(CMD, CMD_APPLY)
+        return await self.write(rm.CMD, rm.CMD_APPLY)
 
     async def load_bank(self, bank, taps, p):
         await self.wait_not_busy()
         for index, word in enumerate(targets.tap_words(taps)):
-            await self.write(TAP_INDEX, index | bank << 8)
-            await self.write(TAP_WDATA, word)
-        await self.write(TAP_INDEX, targets.TAPS | bank << 8)
-        await self.write(TAP_WDATA, p)
+            await self.write(rm.TAP_INDEX, index | bank << 8)
+            await self.write(rm.TAP_WDATA, word)
+        await self.write(rm.TAP_INDEX, targets.TAPS | bank << 8)
+        await self.write(rm.TAP_WDATA, p)
 
     def finish(self):
         self.stopped = True
@@ -204,10 +173,10 @@ def base_settings(word, codes, carrier_shift=3):
     """
     gain = int(round(256 * 256 / np.mean(codes)))
     return {
-        AGC_CTRL: 0x82,
-        AGC_GAIN_SET: gain,
-        CARRIER_CTRL: carrier_shift << 4,
-        NCO_FREQ: (-word) % (1 << 32),
+        rm.AGC_CTRL: 0x82,
+        rm.AGC_GAIN_SET: gain,
+        rm.CARRIER_CTRL: carrier_shift << 4,
+        rm.NCO_FREQ: (-word) % (1 << 32),
     }
 
 
@@ -360,7 +329,7 @@ async def test_throughput_latency(dut):
     env.log(f"float FFE {snr:.2f} dB at delay {delay}, p {p}")
 
     # Automatic switching needs thresholds above the MSE this link reaches.
-    thresholds = {LMS_MSE_ENTER: 0x2000, LMS_MSE_EXIT: 0x3000}
+    thresholds = {rm.LMS_MSE_ENTER: 0x2000, rm.LMS_MSE_EXIT: 0x3000}
     events = []
     swaps = []
     bank = 0
@@ -370,43 +339,43 @@ async def test_throughput_latency(dut):
         bank ^= 1
         await env.load_bank(bank, taps_to_load, p)
         settings = dict(settings)
-        settings[FFE_CTRL] = bank
+        settings[rm.FFE_CTRL] = bank
         tag = await env.apply(settings)
         swaps.append((label, tag))
         events.append((tag, label))
 
-    await swap(dut_taps, {CARRIER_CTRL: 0x60, **thresholds}, "swap to float taps")
+    await swap(dut_taps, {rm.CARRIER_CTRL: 0x60, **thresholds}, "swap to float taps")
     await env.cycles(600)
-    float_taps_mse = await env.read(MSE)
+    float_taps_mse = await env.read(rm.MSE)
     env.log(f"MSE register with the float taps {targets.db(max(float_taps_mse, 1) / 65536):.2f} dB, "
-            f"DD mode {bool(await env.read(STATUS) & STATUS_DD_MODE)}")
-    events.append((await env.apply({AGC_GAIN_SET: (await env.read(AGC_GAIN_SET)) + 2}),
+            f"DD mode {bool(await env.read(rm.STATUS) & rm.STATUS_DD_MODE)}")
+    events.append((await env.apply({rm.AGC_GAIN_SET: (await env.read(rm.AGC_GAIN_SET)) + 2}),
                    "shadow apply without swap"))
     await env.cycles(200)
-    events.append((await env.apply({LMS_CTRL: lms_ctrl(force_mode=1)}), "force RD"))
+    events.append((await env.apply({rm.LMS_CTRL: lms_ctrl(force_mode=1)}), "force RD"))
     await env.cycles(200)
-    events.append((await env.apply({LMS_CTRL: lms_ctrl()}), "automatic"))
+    events.append((await env.apply({rm.LMS_CTRL: lms_ctrl()}), "automatic"))
     await env.cycles(400)
-    events.append((await env.apply({LMS_CTRL: lms_ctrl(freeze=1)}), "freeze"))
+    events.append((await env.apply({rm.LMS_CTRL: lms_ctrl(freeze=1)}), "freeze"))
     await env.cycles(300)
-    events.append((await env.apply({LMS_CTRL: lms_ctrl()}), "unfreeze"))
+    events.append((await env.apply({rm.LMS_CTRL: lms_ctrl()}), "unfreeze"))
     await env.cycles(200)
-    await swap(targets.shift_taps(dut_taps, 3), {LMS_CTRL: lms_ctrl(guard_en=1)},
+    await swap(targets.shift_taps(dut_taps, 3), {rm.LMS_CTRL: lms_ctrl(guard_en=1)},
                "swap to taps 3 places late, guard on")
     await env.cycles(700)
-    await swap(targets.shift_taps(dut_taps, -3), {CPR_CTRL: 0x0A05},
+    await swap(targets.shift_taps(dut_taps, -3), {rm.CPR_CTRL: 0x0A05},
                "swap to taps 3 places early, guard on")
     await env.cycles(700)
-    events.append((await env.apply({LMS_CTRL: lms_ctrl(force_mode=2, guard_en=1)}), "force DD"))
+    events.append((await env.apply({rm.LMS_CTRL: lms_ctrl(force_mode=2, guard_en=1)}), "force DD"))
     await env.cycles(300)
-    events.append((await env.apply({LMS_CTRL: lms_ctrl(force_mode=0, guard_en=1),
-                                    CPR_CTRL: 0x0A04}), "automatic"))
+    events.append((await env.apply({rm.LMS_CTRL: lms_ctrl(force_mode=0, guard_en=1),
+                                    rm.CPR_CTRL: 0x0A04}), "automatic"))
     await env.cycles(300)
-    await swap(dut_taps, {MSE_CTRL: 5}, "swap to float taps")
+    await swap(dut_taps, {rm.MSE_CTRL: 5}, "swap to float taps")
     while env.cycle < env.first_adc_cycle + THROUGHPUT_CYCLES - 400:
         await env.cycles(300)
         await swap(targets.shift_taps(dut_taps, int(rng.integers(-3, 4))),
-                   {LMS_CTRL: lms_ctrl(freeze=int(rng.integers(0, 2)), guard_en=1)},
+                   {rm.LMS_CTRL: lms_ctrl(freeze=int(rng.integers(0, 2)), guard_en=1)},
                    "swap to shifted taps")
     last_adc = env.first_adc_cycle + THROUGHPUT_CYCLES
     while env.cycle < last_adc + 80:
@@ -414,8 +383,8 @@ async def test_throughput_latency(dut):
     env.valid = 0
     await env.cycles(4)
     counters = {name: await env.read(address) for name, address in
-                (("LOST_VALID_COUNT", LOST_VALID_COUNT), ("DROP_COUNT", DROP_COUNT),
-                 ("SLIP_COUNT", SLIP_COUNT), ("MODE_CHANGE_COUNT", MODE_CHANGE_COUNT))}
+                (("LOST_VALID_COUNT", rm.LOST_VALID_COUNT), ("DROP_COUNT", rm.DROP_COUNT),
+                 ("SLIP_COUNT", rm.SLIP_COUNT), ("MODE_CHANGE_COUNT", rm.MODE_CHANGE_COUNT))}
     seconds = env.finish()
 
     # THROUGHPUT
@@ -527,13 +496,13 @@ async def test_accuracy(dut):
             _, float_delay, float_taps = trained[name]
             z_float = targets.window_matrix(baseband, lag, soft.size, float_delay) @ float_taps
             floats[name] = targets.gain_snr_db(z_float, reference)
-        registers = (await env.read(MSE), await env.read(SNR_DB), await env.read(STATUS))
+        registers = (await env.read(rm.MSE), await env.read(rm.SNR_DB), await env.read(rm.STATUS))
         return targets.gain_snr_db(soft, reference), floats, soft.size, registers
 
-    await env.apply({FFE_CTRL: 1, CARRIER_CTRL: 0x60, LMS_CTRL: lms_ctrl(freeze=1)})
+    await env.apply({rm.FFE_CTRL: 1, rm.CARRIER_CTRL: 0x60, rm.LMS_CTRL: lms_ctrl(freeze=1)})
     await env.cycles(500)
     frozen = await measure(600)
-    await env.apply({LMS_CTRL: lms_ctrl()})
+    await env.apply({rm.LMS_CTRL: lms_ctrl()})
     await env.cycles(700)
     adapting = await measure(1000)
     seconds = env.finish()
@@ -547,7 +516,7 @@ async def test_accuracy(dut):
         env.log(f"{label}: fixed-point SNR {fixed_snr:.2f} dB over {count} symbols; float "
                 + ", ".join(f"{name} {value:.2f} dB" for name, value in floats.items())
                 + f"; MSE register 0x{mse_register:04x}, SNR_DB {snr_register / 256:.2f} dB, "
-                f"DD mode {bool(status & STATUS_DD_MODE)}")
+                f"DD mode {bool(status & rm.STATUS_DD_MODE)}")
         record_result("accuracy", f"fixed-point output SNR, {label}", f"{fixed_snr:.2f}", "-",
                       "dB", True)
         for name, value in floats.items():
@@ -593,14 +562,14 @@ async def test_lms_stability(dut):
         for step_k in (6, 16):
             bank ^= 1
             await env.load_bank(bank, dut_taps, p)
-            await env.apply({FFE_CTRL: bank, CARRIER_CTRL: 0x60,
-                             LMS_CTRL: lms_ctrl(step_k=step_k, freeze=1, force_mode=force_mode)})
+            await env.apply({rm.FFE_CTRL: bank, rm.CARRIER_CTRL: 0x60,
+                             rm.LMS_CTRL: lms_ctrl(step_k=step_k, freeze=1, force_mode=force_mode)})
             await env.cycles(160)
             frozen = await block_mse(env, link, 80)
-            await env.write(IRQ_STATUS, IRQ_TAP_SAT)
-            await env.apply({LMS_CTRL: lms_ctrl(step_k=step_k, force_mode=force_mode)})
+            await env.write(rm.IRQ_STATUS, 1 << rm.IRQ_TAP_SAT)
+            await env.apply({rm.LMS_CTRL: lms_ctrl(step_k=step_k, force_mode=force_mode)})
             mse = await block_mse(env, link, blocks)
-            saturated = bool(await env.read(IRQ_STATUS) & IRQ_TAP_SAT)
+            saturated = bool(await env.read(rm.IRQ_STATUS) & (1 << rm.IRQ_TAP_SAT))
             reference = targets.db(np.mean(frozen[-50:]))
             late = targets.db(np.mean(mse[-50:]))
             growth = late - reference
@@ -638,7 +607,7 @@ async def test_convergence(dut):
     word = stimulus.offset_word(link.offset_hz)
     await env.start(targets.pack_blocks(codes, LANES))
     env.flag("ffe_swap", dut.u_cpr.o_swap)
-    await env.apply({**base_settings(word, codes), LMS_CTRL: lms_ctrl(freeze=1), MSE_CTRL: 4})
+    await env.apply({**base_settings(word, codes), rm.LMS_CTRL: lms_ctrl(freeze=1), rm.MSE_CTRL: 4})
     await env.cycles(150)
 
     # firmware search over the sampling phase, LMS frozen
@@ -649,11 +618,11 @@ async def test_convergence(dut):
             taps = targets.dispersion_taps(40.0, delay=quarter / 4, gain=preload_gain)
             bank ^= 1
             await env.load_bank(bank, taps, p)
-            await env.apply({FFE_CTRL: bank, CARRIER_CTRL: 0x60})
+            await env.apply({rm.FFE_CTRL: bank, rm.CARRIER_CTRL: 0x60})
             await env.cycles(160)
             readings = []
             for _ in range(4):
-                readings.append(await env.read(MSE))
+                readings.append(await env.read(rm.MSE))
                 await env.cycles(10)
             candidates.append((np.mean(readings), p, quarter, taps))
             env.log(f"preload p {p}, delay {quarter}/4 sample: MSE register "
@@ -663,12 +632,12 @@ async def test_convergence(dut):
     await env.load_bank(bank, taps, p)
     env.probe("z_i", dut.u_cpr.o_z_i, dut.u_cpr.o_valid)
     env.probe("z_q", dut.u_cpr.o_z_q, dut.u_cpr.o_valid)
-    start = await env.apply({FFE_CTRL: bank, LMS_CTRL: lms_ctrl(step_k=10), MSE_CTRL: 6})
+    start = await env.apply({rm.FFE_CTRL: bank, rm.LMS_CTRL: lms_ctrl(step_k=10), rm.MSE_CTRL: 6})
     run_blocks = 3000
     await env.cycles(run_blocks + 60)
     records_i, records_q = env.stop_probe("z_i"), env.stop_probe("z_q")
-    status = await env.read(STATUS)
-    mse_register = await env.read(MSE)
+    status = await env.read(rm.STATUS)
+    mse_register = await env.read(rm.MSE)
     seconds = env.finish()
 
     # output MSE per block from the tagged block on
@@ -705,7 +674,7 @@ async def test_convergence(dut):
             f"within 1 dB after {first_symbols} symbols; decision-directed MSE steady "
             f"{targets.db(np.mean(dd[-1000:])):.2f} dB; MSE register "
             f"{targets.db(max(mse_register, 1) / 65536):.2f} dB, DD mode "
-            f"{bool(status & STATUS_DD_MODE)}; {seconds:.1f} s wall")
+            f"{bool(status & rm.STATUS_DD_MODE)}; {seconds:.1f} s wall")
     record_result("convergence", "output MSE at start", f"{targets.db(np.mean(mse[:window])):.2f}",
                   "-", "dB", True)
     record_result("convergence", "steady-state output MSE", f"{targets.db(steady):.2f}", "-", "dB",
@@ -773,15 +742,15 @@ async def test_convergence_from_above(dut):
     await env.start(targets.pack_blocks(codes, LANES))
     env.flag("cpr_apply", dut.u_cpr.o_apply)
     env.flag("mode_change", dut.u_lms.o_mode_change)
-    thresholds = {LMS_MSE_ENTER: DD_ENTER, LMS_MSE_EXIT: DD_EXIT}
-    await env.apply({**base_settings(word, codes), **thresholds, LMS_CTRL: lms_ctrl(freeze=1),
-                     MSE_CTRL: 4})
+    thresholds = {rm.LMS_MSE_ENTER: DD_ENTER, rm.LMS_MSE_EXIT: DD_EXIT}
+    await env.apply({**base_settings(word, codes), **thresholds, rm.LMS_CTRL: lms_ctrl(freeze=1),
+                     rm.MSE_CTRL: 4})
     await env.cycles(150)
 
     async def mse_register():
         readings = []
         for _ in range(4):
-            readings.append(await env.read(MSE))
+            readings.append(await env.read(rm.MSE))
             await env.cycles(10)
         return float(np.mean(readings))
 
@@ -793,7 +762,7 @@ async def test_convergence_from_above(dut):
             taps = targets.dispersion_taps(estimate_km, delay=quarter / 4, gain=gain)
             bank ^= 1
             await env.load_bank(bank, taps, p)
-            await env.apply({FFE_CTRL: bank, CARRIER_CTRL: 0x60})
+            await env.apply({rm.FFE_CTRL: bank, rm.CARRIER_CTRL: 0x60})
             await env.cycles(160)
             reading = await mse_register()
             candidates.append((reading, p, quarter, taps))
@@ -804,18 +773,18 @@ async def test_convergence_from_above(dut):
     # chosen preload, still frozen, then adaptation from the tagged block
     bank ^= 1
     await env.load_bank(bank, taps, p)
-    await env.apply({FFE_CTRL: bank})
+    await env.apply({rm.FFE_CTRL: bank})
     await env.cycles(160)
     start_register = await mse_register()
-    dd_at_start = bool(await env.read(STATUS) & STATUS_DD_MODE)
+    dd_at_start = bool(await env.read(rm.STATUS) & rm.STATUS_DD_MODE)
     env.probe("z_i", dut.u_cpr.o_z_i, dut.u_cpr.o_valid)
     env.probe("z_q", dut.u_cpr.o_z_q, dut.u_cpr.o_valid)
-    start = await env.apply({LMS_CTRL: lms_ctrl(step_k=10), MSE_CTRL: 6})
+    start = await env.apply({rm.LMS_CTRL: lms_ctrl(step_k=10), rm.MSE_CTRL: 6})
     run_blocks = 2500
     await env.cycles(run_blocks + 60)
     records_i, records_q = env.stop_probe("z_i"), env.stop_probe("z_q")
-    dd_at_end = bool(await env.read(STATUS) & STATUS_DD_MODE)
-    end_register = await env.read(MSE)
+    dd_at_end = bool(await env.read(rm.STATUS) & rm.STATUS_DD_MODE)
+    end_register = await env.read(rm.MSE)
     seconds = env.finish()
 
     # output MSE per block from the tagged block on
