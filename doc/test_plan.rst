@@ -13,7 +13,9 @@ Suites
 ------
 
 Each suite is one line of ``dv/tests/suites.tsv`` and runs at 14 and 140
-lanes, except ``loops``, which runs at 140 lanes in each build. ``make test``
+lanes, except ``loops``, which runs at 140 lanes in each build, and
+``counters``, ``lowcspr_features`` and ``release``, which run at 14 lanes
+only. ``make test``
 runs them all in parallel and records each suite's wall time. The 140-lane
 target measurements are in ``dv/tests/targets.tsv`` and run with
 ``make targets``.
@@ -64,7 +66,8 @@ target measurements are in ``dv/tests/targets.tsv`` and run with
      - behaviour on realistic links: start-up from four phases, a 30° false
        lock, a power step with the AGC frozen, the 90° rotation control,
        discontinuity after a bank swap, LMS stability at k = 6 and 16, the
-       four guard cases
+       four guard cases, adaptation across a soft reset, and a guard shift
+       cancelled by a soft reset
    * - ``lowcspr``
      - ``bqk_top`` with ``LOW_CSPR = 1``
      - the low-CSPR build every cycle against the chained unit models: link
@@ -72,6 +75,25 @@ target measurements are in ``dv/tests/targets.tsv`` and run with
        decimator, the fixed latency, each reset alone under traffic, the log
        floor, phase wrap at the seam, NCO word change, bank swap and guard
        slips
+   * - ``counters``
+     - ``bqk_top``
+     - each of the six counters loaded near ``2^32 - 1`` through a backdoor,
+       counting its own events up to the maximum, holding there and clearing
+   * - ``lowcspr_features``
+     - ``bqk_top`` with ``LOW_CSPR = 1``
+     - the equalizer cases of the low-CSPR build: 64-QAM with every rotation,
+       snapshots at a swap, at a guard shift and while busy,
+       ``CMD.CLEAR_COUNTERS`` meeting increments, tap saturation at both
+       rails, freeze and leakage
+   * - ``release``
+     - ``bqk_top`` in each build
+     - a guard slip in eight cases around a soft reset, from a slip flagged
+       inside the soft reset to a slipped block held on the port, and a
+       guard slip in a stall past the buffer depth, with the slipped block
+       dropped and with it stored. TUSER, ``SLIP_COUNT`` and
+       ``IRQ_STATUS.SLIP`` are checked against the rule of the interface
+       specification, and every beat, ``o_irq``, ``o_pready`` and the
+       counters against the chained models
    * - ``loops``
      - ``bqk_top``
      - the AGC and carrier loops after a 3 dB intensity step at the smallest
@@ -82,6 +104,53 @@ target measurements are in ``dv/tests/targets.tsv`` and run with
        freeze and slips, output SNR against the floating-point receiver, and
        convergence from preloaded 40 km taps, also from a preload 4 dB above
        steady state
+
+Corner cases
+------------
+
+The corner cases of the requirements are tested at the top in both builds.
+The 2-sps tests sit in the suites named, and the low-CSPR tests in
+``lowcspr`` and ``release``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - 2-sps build
+     - Low-CSPR build
+   * - intensity at or below zero
+     - ``recon`` ``test_negative_intensity_and_floor``
+     - ``test_floor``, also for interpolated samples
+   * - phase through half a turn between the last lane and lane 0
+     - ``recon`` and ``hilbert`` ``test_phase_wrap_at_seam``
+     - ``test_phase_wrap_at_seam``
+   * - NCO word change mid-stream
+     - ``recon`` ``test_nco_word_change``
+     - ``test_nco_word_change``
+   * - tap slip in an output stall past the buffer depth
+     - ``release`` ``test_slip_in_stall``, and ``out``
+       ``test_flags_and_drops`` at the unit
+     - ``test_slip_in_stall``
+   * - reset under traffic with stale Hilbert history
+     - ``recon`` ``test_hard_reset_under_traffic`` and
+       ``test_soft_reset_under_traffic``, ``hilbert``
+       ``test_resets_gaps_and_stale_history``
+     - ``test_hard_reset_under_traffic`` and
+       ``test_soft_reset_under_traffic``
+   * - each reset alone in mid-traffic, with an access right after it
+     - ``recon`` and ``equalizer`` ``test_hard_reset_under_traffic`` and
+       ``test_soft_reset_under_traffic``
+     - ``test_hard_reset_under_traffic`` and
+       ``test_soft_reset_under_traffic``
+   * - slip around a soft reset
+     - ``release`` ``test_slip_around_soft_reset``
+     - ``test_slip_around_soft_reset``
+
+After ``i_rst_n`` the access phase of a write falls in the first cycle after
+the reset, with one wait state, and in a second run the setup phase does.
+The write that clears ``CTRL.SOFT_RST`` takes the access phase of the last
+soft-reset cycle, so the next transfer starts its setup phase in the first
+cycle after the soft reset.
 
 Coverage
 --------
@@ -236,7 +305,7 @@ every symbol.
 Not yet covered
 ---------------
 
-* LMS stability and convergence at 6 dB CSPR.
-* The cover points that ``dv/coverage_waivers.tsv`` lists as not hit: a
-  snapshot in the cycle of a guard shift or of a bank swap, ``CMD.SNAPSHOT``
-  while ``SNAP_BUSY`` is set, and a counter at ``2^32 - 1``.
+* The ``regs`` suite in the low-CSPR build. Its tests take the apply-tag
+  cycles and the floor hits from the 2-sps chain, so four of its ten tests
+  fail there. The low-CSPR registers are checked through the register model
+  of the top-level suites of that build.
