@@ -13,10 +13,11 @@ Suites
 ------
 
 Each suite is one line of ``dv/tests/suites.tsv`` and runs at 14 and 140
-lanes, except ``loops``, which runs at 140 lanes in each build, and
-``counters``, ``lowcspr_features`` and ``release``, which run at 14 lanes
-only. ``make test``
-runs them all in parallel and records each suite's wall time. The 140-lane
+lanes, with these exceptions. ``loops`` runs at 140 lanes in each build.
+``counters`` and ``release`` run at 14 lanes in each build, and
+``lowcspr_features`` at 14 lanes. ``regs`` also runs at 14 lanes in the
+low-CSPR build. ``make test`` runs them all in parallel and records each
+suite's wall time. The 140-lane
 target measurements are in ``dv/tests/targets.tsv`` and run with
 ``make targets``.
 
@@ -44,7 +45,7 @@ target measurements are in ``dv/tests/targets.tsv`` and run with
        first cycle after it, ADC gaps, AGC freeze, override and loop shift,
        counters, and the field error against the floating-point receiver
    * - ``regs``
-     - ``bqk_top``
+     - ``bqk_top`` in each build
      - every register, reset values, byte strobes, PSLVERR, clamps, PREADY
        after reset, apply timing and atomicity across units, APPLY while
        busy and during soft reset, counters and interrupts, tap writes,
@@ -76,7 +77,7 @@ target measurements are in ``dv/tests/targets.tsv`` and run with
        floor, phase wrap at the seam, NCO word change, bank swap and guard
        slips
    * - ``counters``
-     - ``bqk_top``
+     - ``bqk_top`` in each build
      - each of the six counters loaded near ``2^32 - 1`` through a backdoor,
        counting its own events up to the maximum, holding there and clearing
    * - ``lowcspr_features``
@@ -301,11 +302,3 @@ to eqy with the RTL as gold and the mutated copy as gate. M026, the
 saturation compare of the demapper at ``LLR_MAX``, survives the equalizer
 suite and is proved equivalent at 2 lanes, where the compare is the same for
 every symbol.
-
-Not yet covered
----------------
-
-* The ``regs`` suite in the low-CSPR build. Its tests take the apply-tag
-  cycles and the floor hits from the 2-sps chain, so four of its ten tests
-  fail there. The low-CSPR registers are checked through the register model
-  of the top-level suites of that build.

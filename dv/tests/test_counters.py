@@ -7,22 +7,29 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from apb import ApbMaster
+from model import equalizer as eq
+from model import recon
 from model import regs as rm
 from model.fixed import pack_lanes
 
 LANES = int(os.environ.get("BQK_LANES", "14"))
+LOW_CSPR = int(os.environ.get("BQK_LOW_CSPR", "0"))
 SEED = int(os.environ.get("BQK_SEED", "1"))
+RLANES = 2 * LANES if LOW_CSPR else LANES
 PERIOD_PS = 2500
 COUNT_W = 32
 D_LMS = 17  # loop delay of the LMS design notes
-
-# Blocks of a valid run after a gap that the 2-sps pipeline marks invalid:
-# the Hilbert window reaches ceil(31/LANES) blocks each side and the FFE
-# ceil(24/LANES) blocks back.
-HILBERT_REACH = -(-31 // LANES)
-FFE_HIST = -(-24 // LANES)
-RUN_LOSS = 2 * HILBERT_REACH + FFE_HIST
 PIPELINE_CYCLES = 80  # longer than the latency from the ADC port to the buffer
+UNIT_GAIN = 0x100
+
+# WINDOW LOSSES
+# Blocks of a valid run that the pipeline marks invalid: every window loses
+# its reach on each side of the run, and the FFE its history at the start.
+RECON = recon.Recon(LANES, LOW_CSPR)
+HALF_BANDS = [unit for unit in (RECON.interp, RECON.decim) if unit is not None]
+INTERP_LOSS = RECON.interp.back + RECON.interp.ahead if LOW_CSPR else 0
+RUN_LOSS = (2 * RECON.hilbert.span + eq.Equalizer(LANES).hist
+            + sum(unit.back + unit.ahead for unit in HALF_BANDS))
 
 # The counter register of the design holds the six counters in register map
 # order, CLIP_COUNT in the least significant word.
@@ -191,7 +198,25 @@ async def started_bench(dut):
 
 async def fixed_gain(bench):
     """AGC held at a gain of 1.0, so intensity equals the ADC code."""
-    await bench.apply({rm.AGC_CTRL: 0x92, rm.AGC_GAIN_SET: 0x100})
+    await bench.apply({rm.AGC_CTRL: 0x92, rm.AGC_GAIN_SET: UNIT_GAIN})
+
+
+def floor_hits(blocks):
+    """FLOOR_COUNT increments from a run of blocks at unit gain and the reset
+    floor, given by the log model behind the interpolator model in the
+    low-CSPR build."""
+    cycle = recon.Cycle(pending=recon.ReconConfig())
+    interp = recon.Interp(LANES) if LOW_CSPR else None
+    log = recon.Log(RLANES)
+    slots = [recon.Port(valid=1, data=recon.ingress_samples(codes, 0, UNIT_GAIN)[0])
+             for codes in blocks]
+    slots += [recon.Port() for _ in range(PIPELINE_CYCLES)]
+    hits = 0
+    for port in slots:
+        if interp is not None:
+            port = interp.step(port, cycle)
+        hits += log.step(port, cycle).extra["floor_count"]
+    return hits
 
 
 # TESTS
@@ -231,19 +256,24 @@ async def test_clip_count_saturates(dut):
 @cocotb.test()
 async def test_floor_count_saturates(dut):
     """FLOOR_COUNT loaded near its maximum counts samples at the log floor,
-    stops at 2^32 - 1 and clears."""
+    interpolated samples included in the low-CSPR build, stops at 2^32 - 1
+    and clears."""
     bench = await started_bench(dut)
     await fixed_gain(bench)
-    low = LANES // 2
 
-    async def floor_blocks(blocks=2):
-        # code 1 is at the reset floor of 1 and is no rail
-        codes = np.full(LANES, 128)
-        codes[:low] = 1
-        await bench.play([codes] * blocks)
-        return blocks * low
+    # Code 1 is at the reset floor of 1 and is no rail. The interpolator
+    # passes only the inner blocks of a run, so its runs are longer.
+    codes = np.full(LANES, 128)
+    codes[:LANES // 2] = 1
+    run = [codes] * (2 + INTERP_LOSS)
+    hits = floor_hits(run)
+    dut._log.info(f"{len(run)} blocks a burst, {hits} floor hits in the model")
 
-    await check_saturation(bench, rm.FLOOR_COUNT, 3 * low, floor_blocks)
+    async def floor_blocks():
+        await bench.play(run)
+        return hits
+
+    await check_saturation(bench, rm.FLOOR_COUNT, hits + hits // 2, floor_blocks)
 
 
 @cocotb.test()

@@ -9,6 +9,7 @@ from cocotb.triggers import ReadOnly, ReadWrite, RisingEdge
 from cocotb.utils import get_sim_time
 
 from apb import ApbMaster
+from model import equalizer as eq
 from model import recon
 from model import regs as rm
 from model.fixed import pack_lanes, to_signed, unpack_lanes
@@ -22,20 +23,26 @@ SHORT = LANES > 28  # the 140-lane suite runs fewer cycles
 PERIOD_PS = 2500
 D_LMS = 17  # loop delay of the LMS design notes
 
-# TAG LATENCIES FROM THE UNIT NOTES, CYCLES AFTER o_apply OF THE REGISTERS
-HILBERT_LATENCY = -(-31 // LANES) + 4
-TAG_AT = {
-    "ingress": 4,
-    "log": 4 + 5,
-    "hilbert": 4 + 5 + HILBERT_LATENCY,
-    "field": 4 + 5 + HILBERT_LATENCY + 5,
-    "carrier": 4 + 5 + HILBERT_LATENCY + 5 + 1,
-    "nco": 4 + 5 + HILBERT_LATENCY + 5 + 1 + 8,
-}
-# The demapper is the last unit that carries the tag: the FFE (7), the phase
-# tracker (4) and the demapper (4) follow the NCO. The units after the NCO are
-# not in this build, so the top must delay the tag by their latency.
-T_TAG = TAG_AT["nco"] + 7 + 4 + 4
+# TAG LATENCIES OF THE BUILD, CYCLES AFTER o_apply OF THE REGISTERS
+RLANES = 2 * LANES if LOW_CSPR else LANES
+TAG_UNITS = ("ingress", "log", "hilbert", "field", "carrier", "nco")
+
+
+def tag_cycles():
+    """Cycle of the tag at the output of every reconstruction unit."""
+    cycles = {}
+    total = 0
+    for unit, latency in recon.Recon(LANES, LOW_CSPR).latencies.items():
+        total += latency
+        cycles[unit] = total
+    return cycles
+
+
+UNIT_TAGS = tag_cycles()
+TAG_AT = {unit: UNIT_TAGS[unit] for unit in TAG_UNITS}
+# The demapper is the last unit that carries the tag, after the FFE and the
+# phase tracker. In the low-CSPR build the decimator sits ahead of the FFE.
+T_TAG = max(UNIT_TAGS.values()) + eq.FFE_LATENCY + eq.CPR_LATENCY + eq.DEMAP_LATENCY
 
 # UNIT INPUTS OF THE REGISTERS: model field, port
 REGS_INPUTS = [
@@ -75,8 +82,6 @@ TAP_COMPARED = [
     ("tap_index", "u_regs.o_tap_index"),
     ("tap_wdata", "u_regs.o_tap_wdata"),
 ]
-TAG_UNITS = ("ingress", "log", "hilbert", "field", "carrier", "nco")
-
 WRITABLE = dict(rm.SHADOWS)
 WRITABLE.update(rm.PLAIN)
 
@@ -290,16 +295,22 @@ class RegsEnv:
                     self.mismatch(f"{path} {seen} expected 0x{want:x}")
 
     # RECONSTRUCTION MODEL AT THE UNIT BOUNDARIES
-    def start_recon(self):
-        self.recon_model = recon.Recon(LANES)
+    def start_recon(self, compare=True):
+        """Run the reconstruction model of the build from the next reset,
+        comparing the unit outputs with it only if ``compare`` is set."""
+        self.recon_model = recon.Recon(LANES, LOW_CSPR)
         self.recon_expected = None
         self.recon_armed = False
+        self.recon_compared = compare
+        self.floor_hits = {}  # i_floor_count of the model, by cycle
         self.recon_checked = {"ingress": 0, "log": 0, "nco": 0}
         self.recon_records = []
 
     def recon_step(self, cycle, valid, codes, expected):
         if self.recon_expected is not None and self.recon_armed:
-            self.recon_compare(cycle)
+            self.floor_hits[cycle] = self.recon_expected["log"].extra.get("floor_count", 0)
+            if self.recon_compared:
+                self.recon_compare(cycle)
         if not self.driven_rst_n:
             self.recon_armed = True
         inputs = Cycle(rst_n=self.driven_rst_n, soft_rst=expected.soft_rst, adc_valid=valid,
@@ -329,7 +340,7 @@ class RegsEnv:
                 if raw is None:
                     self.mismatch(f"u_{unit}.{name} has unknown bits")
                     continue
-                seen = unpack_lanes(raw, LANES, width, signed)
+                seen = unpack_lanes(raw, LANES if unit == "ingress" else RLANES, width, signed)
                 seen_buses.append(seen)
                 wrong = np.nonzero(seen != np.asarray(lanes))[0]
                 if wrong.size:
@@ -710,8 +721,12 @@ async def test_hard_reset(dut):
 async def test_counters_and_irq(dut):
     """Counters from known ADC traffic, CLEAR_COUNTERS in a cycle with an
     increment, W1C against a source in the same cycle, IRQ enables and
-    o_irq."""
-    env = await started_env(dut, "counters", 7)
+    o_irq. The floor hits are those of the reconstruction model, which in the
+    low-CSPR build include the interpolated samples."""
+    env = RegsEnv(dut, "counters", np.random.default_rng(SEED + 7))
+    await env.start()
+    env.start_recon(compare=False)
+    await env.reset()
     await env.write(rm.AGC_CTRL, 0x82)
     await env.write(rm.AGC_GAIN_SET, 0x100)
     await env.write(rm.CMD, rm.CMD_APPLY)
@@ -740,14 +755,19 @@ async def test_counters_and_irq(dut):
     assert irq[enabled_cycle + 1] == 1, "o_irq did not follow IRQ_ENABLE"
     assert irq[env.last_access().cycle + 1] == 0, "o_irq stayed high after the W1C"
 
-    # counts from the stimulus alone
+    # counts from the stimulus and the model
     await env.write(rm.CMD, rm.CMD_CLEAR_COUNTERS)
     clear_cycle = env.last_access().cycle
     env.adc = env.pattern_source([1, 0, 0, 1, 1, 0], rail_probability=0.1, low=0, high=255)
     await env.cycles(120)
+    if LOW_CSPR:
+        # The interpolator passes no block of a run of two, so a longer run
+        # brings rails and codes at the floor into its window.
+        env.adc = env.random_source(1.0, rail_probability=0.1, low=0, high=255)
+        await env.cycles(40)
     env.adc = env.random_source(1.0, rail_probability=0.0)
     await env.cycles(20)
-    gaps = rails = floors = 0
+    gaps = rails = 0
     previous_accepted = False
     for cycle, rst_n, soft, valid, codes in env.history:
         accepted = bool(valid and rst_n and not soft)
@@ -755,15 +775,19 @@ async def test_counters_and_irq(dut):
             gaps += 1
         if accepted and cycle + 4 >= clear_cycle:
             rails += int(np.sum((codes == 0) | (codes == 255)))
-        if accepted and cycle + 9 >= clear_cycle:
-            floors += int(np.sum(codes <= 1))
         previous_accepted = accepted
     assert env.history[0][0] + 10 < clear_cycle, "history too short"
     lost = await env.read_value(rm.LOST_VALID_COUNT)
     clips = await env.read_value(rm.CLIP_COUNT)
     floor_count = await env.read_value(rm.FLOOR_COUNT)
-    dut._log.info(f"counts read: lost {lost} clip {clips} floor {floor_count}; from the "
-                  f"stimulus: lost {gaps} clip {rails} floor {floors}")
+
+    # the read returns the hits up to the cycle before it
+    floor_read = env.last_access().cycle
+    floors = sum(hits for cycle, hits in env.floor_hits.items()
+                 if clear_cycle <= cycle < floor_read)
+    assert min(env.floor_hits) < clear_cycle, "floor hits not modelled from the clear"
+    dut._log.info(f"counts read: lost {lost} clip {clips} floor {floor_count}; expected: "
+                  f"lost {gaps} clip {rails} floor {floors}")
     assert (lost, clips, floor_count) == (gaps, rails, floors)
     assert env.events.get("clear_with_increment", 0) >= 3, "no clear met an increment"
     assert env.events.get("w1c_set_wins", 0) >= 1, "no W1C met a lost-valid pulse"
