@@ -135,7 +135,8 @@ run that covers it.
        power, so the in-band gain at k = 6 is 0.0625 against the limit of
        0.095 for ``D_LMS`` = 17 at every lane count.
      - ``review_140`` stability at k = 6 and k = 16 with ten error symbols a
-       block.
+       block. The loop stays bounded, but k = 6 fails the test's 1 dB limit
+       on the drift of the MSE and is in the known-issues list.
    * - DR-14
      - The decision-directed phase detector has a false lock near 28° for
        well-equalized 16-QAM, where the MSE stays near -11 dB, so the switch
