@@ -78,7 +78,7 @@ input_paths:
 verilog_design1_top: '$EQ_TOP'
 verilog_design2_top: '$EQ_TOP'
 liberty_files: [$libs]
-mode: replace
+mode: ${EQ_MODE:-replace}
 golden_x: $EQ_GOLDEN_X
 coarse_cells: true
 clock: ['$EQ_CLOCK']

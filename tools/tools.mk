@@ -43,6 +43,7 @@ SIM_RUN = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two
 EQ_WALL_S ?= 7200
 EQ_RSS_GB ?= 12
 EQ_THREADS ?= 4
+EQ_MODE ?= replace
 # The reference reads x past the end of a few arrays and memories, which the
 # netlist may give any value.
 EQ_GOLDEN_X = dont_care
