@@ -263,7 +263,7 @@ equiv: | check-variant check-tools
 	  { echo "error: the routed netlist is older than synthesis, run make pnr again"; exit 1; }
 	EQ_WORK=$(EQ_BUILD) EQ_REFERENCE=$(dir $(PNR_NETLIST))ref.v EQ_STAGES=$(dir $(PNR_NETLIST))stages \
 	EQ_SYNTH_NETLIST=$(PNR_NETLIST) EQ_ROUTED_NETLIST=$(PNR_RESULTS)/6_final.v \
-	EQ_TOP=$(TOP) EQ_CLOCK=i_clk EQ_WALL_S=$(EQ_WALL_S) EQ_RSS_GB=$(EQ_RSS_GB) EQ_THREADS=$(EQ_THREADS) \
+	EQ_TOP=$(TOP) EQ_CLOCK=i_clk EQ_WALL_S=$(EQ_WALL_S) EQ_RSS_GB=$(EQ_RSS_GB) EQ_THREADS=$(EQ_THREADS) EQ_MODE=$(EQ_MODE) \
 	EQ_LIBS="$(SLOW_LIB_FILES) $(MACRO_LIB_FILES)" EQ_GOLDEN_X=$(EQ_GOLDEN_X) \
 	$(EQ_RUN)
 
