@@ -363,6 +363,10 @@ When requests meet on one register or resource the outcome is:
        ``max(KI_SHIFT, KP_SHIFT + 4, 8)`` with the stored ``KP_SHIFT``,
        applied to the word after the byte merge, so a write of byte 0 alone
        can raise ``KI_SHIFT``
+   * - ``LMS_POWER_WINDOW`` with ``LOW`` above ``HIGH``
+     - stored as written; the window is empty, so the automatic rule never
+       enters decision-directed mode, and a power below ``LOW`` still sends
+       it back
    * - ``LMS_CTRL.STEP_K`` written outside 6 to 16
      - stored clamped to 6 or 16
    * - ``LOG_FLOOR`` written as 0
@@ -479,18 +483,15 @@ reserved.
    * - 0x134
      - ``LMS_MSE_ENTER``
      - SH
-     - 0x066E
-     - [15:0] running MSE below which the LMS enters decision-directed mode
-       (reset value -16 dB, for 16-QAM; -22 dB, 0x019E, suits 64-QAM; on
-       a link whose equalized MSE stays above -16 dB, such as 10 dB CSPR at
-       20 dB SNR, firmware sets -10 dB, 0x199A, see the LMS notes)
+     - 0x199A
+     - [15:0] running MSE below which the LMS may enter decision-directed
+       mode (reset value -10 dB)
    * - 0x138
      - ``LMS_MSE_EXIT``
      - SH
-     - 0x1027
+     - 0x2000
      - [15:0] running MSE above which it returns to radius-directed mode
-       (reset value -12 dB; -18 dB, 0x040F, suits 64-QAM; -9 dB, 0x2000,
-       with the -10 dB entry threshold)
+       (reset value -9 dB)
    * - 0x13C
      - ``GUARD_CTRL``
      - SH
@@ -514,6 +515,14 @@ reserved.
      - SH
      - 6
      - [3:0] ``AVG_SHIFT``, time constant ``2^AVG_SHIFT`` blocks
+   * - 0x14C
+     - ``LMS_POWER_WINDOW``
+     - SH
+     - 0x8020
+     - [7:0] ``LOW``, [15:8] ``HIGH``, unsigned 2.6 multiples of the
+       constellation's mean power; the LMS enters decision-directed mode
+       only while the running output power is inside ``[LOW, HIGH]``, and
+       returns to radius-directed mode when it falls below ``LOW``
    * - 0x200
      - ``TAP_INDEX``
      - RW

@@ -184,6 +184,24 @@ decision is formed with shifts and adds, since ``d`` has the coordinates 1,
 
 This is ``e = rnd(d·e^{jθ}) - z`` with one rounding.
 
+Block power
+~~~~~~~~~~~
+
+The radius-directed error and the mode switch both use the mean power of
+the FFE output block. For the block on ``i_z`` in cycle ``u + 7`` (all
+``SYMBOLS`` symbols ``z_j = a_j + jb_j``, valid or not):
+
+* ``S = Σ_j (a_j² + b_j²)`` (exact, LSB 2^-14, ``23 + clog2(SYMBOLS)`` bits
+  unsigned)
+* ``Pn = (S·V + 2^15) >> 16`` with the constant ``V = round(2^16/SYMBOLS)``
+  (936 at 140 lanes, 9362 at 14 lanes), the mean ``|z|²`` per symbol, LSB
+  2^-14, 24 bits unsigned
+
+``Pn`` of block ``u`` is used by the radius-directed errors of block ``u``
+and by the running power below. The phase tracker only rotates, so ``|z|``
+equals ``|z'|`` up to the rotator's rounding, and taking the power from the
+FFE output leaves four cycles to form it before the errors.
+
 Radius-directed error
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -197,22 +215,33 @@ compared with the midpoints between them:
      - Rings ``R²``
      - Midpoints (``|z|²`` at or above a midpoint takes the ring above it)
      - ``Q``
+     - ``Es``
    * - 16-QAM
      - 2, 10, 18
      - 6, 14
      - 4
+     - 10
    * - 64-QAM
      - 2, 10, 18, 26, 34, 50, 58, 74, 98
      - 6, 14, 22, 30, 42, 54, 66, 86
      - 6
+     - 42
 
 * ``s = a² + b²`` (exact, LSB 2^-14, 24 bits unsigned)
 * ``R²`` from ``s`` compared with ``midpoint·2^14``
-* ``r = sat14((R²·2^14 + 64 - s) >> 7)`` (LSB 2^-7)
+* ``r = sat14((R²·2^14 + Es·2^14 - Pn + 64 - s) >> 7)`` (LSB 2^-7)
 * ``e_i = sat12(rnd_{7+Q}(a·r))``, ``e_q = sat12(rnd_{7+Q}(b·r))``
 
-This is ``e = z(R² - |z|²)·2^-Q``. The factor ``2^-Q`` only keeps the error
-in 12 bits. The rest of the per-format constant is in the gain table below.
+This is ``e = z(R² - |z|² + Es - P̄)·2^-Q`` with ``P̄`` the mean power of the
+block. The factor ``2^-Q`` only keeps the error in 12 bits. The rest of the
+per-format constant is in the gain table below.
+
+The nearest-ring term alone has a second stable output gain near 0.39 of
+the right one, where every symbol falls inside the inner ring, and with
+noise and ISI it can be the only one. The common-scale term
+``Es - P̄`` pulls the block power towards ``Es`` and removes that fixed point.
+It is zero on average at the right gain without noise, and it contributes
+only along the gain of the whole tap vector to first order.
 
 Mode of a block
 ~~~~~~~~~~~~~~~
@@ -291,10 +320,10 @@ Reciprocal and gain
      - 2048
      - ``1024·B``
    * - RD, 16-QAM
-     - 1241
-     - ``1024·B·2^Q·Es/(2·E|s|⁴)``, ``Es = 10``, ``E|s|⁴ = 132``
+     - 706
+     - ``1024·B·2^Q·Es/(2·(E|s|⁴ + Es²))``, ``Es = 10``, ``E|s|⁴ = 132``
    * - RD, 64-QAM
-     - 1130
+     - 655
      - same with ``Es = 42``, ``E|s|⁴ = 2436``
 
 ``B = 2`` is the loop gain constant (see Stability). ``M`` is rounded half
@@ -355,8 +384,8 @@ Settings
 The apply tag is taken with the block on ``i_zc``. Settings take effect for
 the tagged block and every later block:
 
-* ``FORCE_MODE``, ``LMS_MSE_ENTER`` and ``LMS_MSE_EXIT`` in the mode update
-  made from the tagged block
+* ``FORCE_MODE``, ``LMS_MSE_ENTER``, ``LMS_MSE_EXIT`` and
+  ``LMS_POWER_WINDOW`` in the mode update made from the tagged block
 * ``DEMAP_CTRL.QAM64`` (``i_qam64``) for the errors of the tagged block
 * ``STEP_K``, ``FREEZE`` and ``LEAK_SHIFT`` in the update computed from the
   tagged block
@@ -370,38 +399,54 @@ the pending set may change before the tagged update reaches the port.
 ``STEP_K`` is used clamped to 6..16 and ``HOLDOFF`` raised to ``D_LMS``.
 After ``i_rst_n`` the settings are the register reset values (``STEP_K =
 10``, ``FREEZE = 0``, ``FORCE_MODE = 0``, ``GUARD_EN = 0``, ``LEAK_SHIFT =
-0``, ``ENTER = 0x066E``, ``EXIT = 0x1027``, ``THRESH = 64``, ``HOLDOFF =
-32``). A soft reset keeps them.
+0``, ``ENTER = 0x199A``, ``EXIT = 0x2000``, ``LOW = 0x20``, ``HIGH = 0x80``,
+``THRESH = 64``, ``HOLDOFF = 32``). A soft reset keeps them.
 
 Mode switch
 -----------
+
+Running power
+~~~~~~~~~~~~~
+
+The mode switch judges the output gain by a running mean of ``Pn``:
+
+* the first valid block on ``i_zc`` after either reset loads ``W = 16·Pn``
+* every later valid block gives ``W ← W - ((W + 8) >> 4) + Pn`` (28 bits
+  unsigned, LSB 2^-18)
+* block ``u`` updates ``W`` in the cycle it is on ``i_zc``, so the mode
+  update made from block ``u`` uses ``W`` after the valid blocks before it
+
+With ``Es`` of the block's order and ``LOW``, ``HIGH`` the fields of
+``LMS_POWER_WINDOW`` (unsigned 2.6 multiples of ``Es``), the power is
+
+* below the window when ``W < LOW·Es·2^12``
+* inside the window when ``LOW·Es·2^12 <= W <= HIGH·Es·2^12``
+
+Both are compared by multiplication, with no divide. Until ``W`` is loaded
+after a reset the power is neither below nor inside the window.
+
+Switch rule
+~~~~~~~~~~~
 
 The mode changes only in the cycle of a valid block on ``i_zc``, and only
 for the next block:
 
 * ``FORCE_MODE = 1`` gives RD and ``FORCE_MODE = 2`` gives DD
-* otherwise, RD goes to DD when ``i_mse < ENTER``, and DD goes to RD when
-  ``i_mse > EXIT`` (both strict)
+* otherwise, RD goes to DD when ``i_mse < ENTER`` and the power is inside
+  the window, and DD goes to RD when ``i_mse > EXIT`` or the power is below
+  the window (all comparisons as written, the MSE ones strict)
 
 Forcing overrides the automatic rule. On return to automatic the mode is
 kept and the rule resumes with the next valid block. ``o_dd_mode`` shows the
 new mode from the cycle after that block, and ``o_mode_change`` is high in
-that cycle when the mode changed. Both resets set RD without a pulse.
+that cycle when the mode changed, whatever the reason. Both resets set RD
+without a pulse.
 
-The reset thresholds (-16 dB and -12 dB for 16-QAM) assume a link whose
-equalized MSE reaches well below -16 dB. On the reference link (10 dB CSPR,
-20 dB SNR, roll-off 0.1) the running MSE reads about -12.9 dB with the
-floating-point taps in the 2-sps build and -13.2 dB in the low-CSPR build
-(``make targets``), so the reset values never switch to DD there. Firmware
-on such a link sets ``LMS_MSE_ENTER`` to -10 dB (0x199A) and
-``LMS_MSE_EXIT`` to -9 dB (0x2000), above the level where radius-directed
-adaptation settles. These two values were tried only in runs outside the
-test suites, where both builds reached DD within 300 blocks at 140 lanes
-and stayed there. We keep the stricter reset values because the MSE is
-measured against the decisions, so a threshold that low also admits DD
-adaptation on links where the decisions are poor. In one such run of the
-2-sps build at 6 dB CSPR the output SNR fell below 1 dB while the running
-MSE read -11.6 dB.
+The running MSE is measured against the decisions, so it reads low both at
+convergence and in a collapsed gain, where every symbol is decided onto the
+inner ring. The power window tells the two apart. A power above the window
+does not send the engine back, because decision-directed adaptation pulls a
+high gain down by itself.
 
 Tap guard
 ---------
@@ -459,9 +504,9 @@ Resets
    * - ``m``
      - 0
      - 0
-   * - power estimate
-     - loads from the next valid block
-     - loads from the next valid block
+   * - power estimate ``P`` and running power ``W``
+     - load from the next valid block
+     - load from the next valid block
    * - valid bits, gradients in flight, suppression counter
      - cleared
      - cleared
