@@ -182,21 +182,21 @@ the low-CSPR build. Only the Hilbert FIR latency depends on the lane count.
      - 4
      - 4
    * - output buffer
-     - 2
-     - 2
-     - 2
-     - 2
+     - 4
+     - 4
+     - 4
+     - 4
    * - ADC port to ``o_tdata``, ``i_tready`` high
-     - 45
      - 47
-     - 55
-     - 56
+     - 49
+     - 57
+     - 58
 
 The totals are sums of the unit latencies above. The FFE window reaches into
 earlier blocks but not into later ones, so it adds no centring delay. The
 apply tag travels with its block from the ingress to the demapper output.
 It leaves the demapper ``T_TAG`` cycles after the register unit issues it,
-where ``T_TAG`` is the latency to ``o_tdata`` less the 2 cycles of the output
+where ``T_TAG`` is the latency to ``o_tdata`` less the 4 cycles of the output
 buffer. ``APPLY_BUSY`` is high for ``T_TAG + 1`` cycles, counted as in the
 register notes:
 

@@ -2,10 +2,10 @@ Output buffer
 =============
 
 ``bqk_out`` turns the LLR blocks of the demapper into AXI4-Stream beats. One
-block is one beat. The blocks wait in an 8-entry queue held in a
-``bqk_ram_1r1w`` of ``SYMBOLS·30 + 3`` bits by 8 words, and the read port of
-the RAM drives the stream directly. At 14 lanes the RAM is built from flops
-and at 140 lanes from register-file macros.
+block is one beat. The unit holds up to 8 blocks. They are written into a
+``bqk_ram_1r1w`` of ``SYMBOLS·30 + 3`` bits by 8 words and read from it into
+a 4-entry flop FIFO that drives the stream port. At 14 lanes the RAM is
+built from flops and at 140 lanes from register-file macros.
 
 Unit boundary
 -------------
@@ -82,7 +82,9 @@ Queue behaviour
 ---------------
 
 We describe the unit as a queue ``Q`` of at most 8 entries, a pending
-discontinuity flag ``disc_p`` and a pending slip flag ``slip_p``. The inputs
+discontinuity flag ``disc_p`` and a pending slip flag ``slip_p``. ``Q``
+holds every block that was written and not yet accepted, whether it sits in
+the RAM, in a read in flight or in the port FIFO. The inputs
 of cycle ``c`` act at the edge that ends cycle ``c``, in this order:
 
 #. If ``o_tvalid`` and ``i_tready`` are high in cycle ``c``, the head of
@@ -101,7 +103,9 @@ of cycle ``c`` act at the edge that ends cycle ``c``, in this order:
 
 The full test in step 3 uses the count at the start of the cycle, so a block
 that arrives in the cycle a beat is accepted from a full queue is still
-dropped. We keep ``i_tready`` out of the write path this way.
+dropped. We keep ``i_tready`` out of the write path this way. A soft reset
+also cancels the RAM reads in flight, and the FIFO keeps only the beat that
+step 2 keeps.
 
 An edge that samples ``i_rst_n`` low empties ``Q``, sets ``disc_p``, clears
 ``slip_p`` and clears ``o_drop``. ``o_tvalid`` is gated with ``i_rst_n``, so
@@ -110,17 +114,53 @@ it is low in every cycle with ``i_rst_n`` low, including the first one.
 Presentation and latency
 ------------------------
 
-A block written at the edge that ends cycle ``c`` can be presented from cycle
-``c+2``, because the RAM read that loads the port starts one edge after the
-write. In every cycle ``o_tvalid`` is high when ``Q`` holds an entry that was
-written at an edge before the one that ended the previous cycle, and the
-port then shows the oldest entry. With ``i_tready`` held high the block on
-``i_llr`` in cycle ``c`` is on ``o_tdata`` in cycle ``c+2``, so the buffer
-latency is 2 cycles.
+Every entry of ``Q`` keeps the cycle in which its block arrived (the cycle
+with ``i_valid`` high). A block that arrives in cycle ``t`` can be presented
+from cycle ``t+4`` at the earliest. The port follows this rule in every
+cycle ``c``:
+
+* ``o_tvalid`` is high exactly when ``i_rst_n`` is high, ``Q`` is not empty
+  at the start of cycle ``c`` and the oldest entry of ``Q`` arrived in cycle
+  ``c-4`` or earlier.
+* The port then shows the oldest entry of ``Q``.
+
+There is no bubble beyond this rule. A beat kept through a soft reset
+arrived well before the soft reset, so it stays valid. With ``i_tready``
+held high and no older block held, the block on ``i_llr`` in cycle ``t`` is
+on ``o_tdata`` in cycle ``t+4``, so the buffer latency is 4 cycles. The
+latency is the same at every lane count, because the RAM wrapper registers
+its addresses and enables in the flop build as well as in the macro build.
 
 While a beat waits for ``i_tready``, ``o_tdata``, ``o_tkeep`` and ``o_tuser``
 stay unchanged. While ``o_tvalid`` is low, ``o_tkeep`` and ``o_tuser`` are
 zero and ``o_tdata`` is undefined.
+
+Read path
+---------
+
+``i_tready`` reaches no RAM address or enable. It pops only the port FIFO,
+and the RAM reads are issued from registered state:
+
+#. A block that arrives in cycle ``t`` is counted into the RAM at the edge
+   that ends ``t``. The RAM wrapper registers the write address and enable
+   beside its macros, and the entry is registered once to meet them, so the
+   macro writes it at the edge that ends ``t+1``.
+#. A read is issued in a cycle when the RAM holds a block and a FIFO credit
+   is free. The credit count starts at 4 and counts the FIFO entries and the
+   reads in flight. Both tests use registers only.
+#. The wrapper registers the read address and enable, the macro reads at
+   the next edge, and the FIFO takes the data at the edge after that. A
+   read issued in cycle ``r`` is on the port from cycle ``r+3``.
+#. A beat accepted in cycle ``p`` frees its credit for a read in cycle
+   ``p+1``, whose data is on the port from cycle ``p+4``. Four FIFO entries
+   cover this loop, so the port keeps up with one beat per cycle.
+
+The earliest read of a block arriving in cycle ``t`` is issued in cycle
+``t+1``, and the macro reads it at the edge that ends ``t+2``, one edge
+after the write. This gives the 4 cycles of latency. Reads never
+run ahead of ``i_tready``, so a stall costs no entry and no re-read. The
+FIFO entries count within the 8 blocks, so the drop rule is the one of the
+queue above.
 
 Beat contents
 -------------
@@ -167,6 +207,8 @@ Assertions
 ----------
 
 The unit checks the stream handshake (``o_tvalid`` and the beat held until
-accepted), an occupancy of 8 or less, no write into a full queue, no write
-during a soft reset, ``o_drop`` only after an arriving block, and no RAM
-read of the entry being written while ``o_tvalid`` would depend on it.
+accepted), an occupancy of 8 or less, the credits against the FIFO and the
+reads in flight, no write into a full queue, no write during a soft reset,
+no read of an empty RAM, no FIFO write when full, and ``o_drop`` only after
+an arriving block. The formal harness proves the ordering, the flags and
+the presentation rule of this page against the queue model.
