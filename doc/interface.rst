@@ -483,9 +483,9 @@ reserved.
    * - 0x134
      - ``LMS_MSE_ENTER``
      - SH
-     - 0x199A
+     - 0x1456
      - [15:0] running MSE below which the LMS may enter decision-directed
-       mode (reset value -10 dB)
+       mode (reset value -11 dB)
    * - 0x138
      - ``LMS_MSE_EXIT``
      - SH
@@ -518,7 +518,7 @@ reserved.
    * - 0x14C
      - ``LMS_POWER_WINDOW``
      - SH
-     - 0x8020
+     - 0x8028
      - [7:0] ``LOW``, [15:8] ``HIGH``, unsigned 2.6 multiples of the
        constellation's mean power; the LMS enters decision-directed mode
        only while the running output power is inside ``[LOW, HIGH]``, and

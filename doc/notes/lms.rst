@@ -229,19 +229,26 @@ compared with the midpoints between them:
 
 * ``s = a² + b²`` (exact, LSB 2^-14, 24 bits unsigned)
 * ``R²`` from ``s`` compared with ``midpoint·2^14``
-* ``r = sat14((R²·2^14 + Es·2^14 - Pn + 64 - s) >> 7)`` (LSB 2^-7)
+* ``r = sat14((R²·2^14 + 2·(Es·2^14 - Pn) + 64 - s) >> 7)`` (LSB 2^-7)
 * ``e_i = sat12(rnd_{7+Q}(a·r))``, ``e_q = sat12(rnd_{7+Q}(b·r))``
 
-This is ``e = z(R² - |z|² + Es - P̄)·2^-Q`` with ``P̄`` the mean power of the
-block. The factor ``2^-Q`` only keeps the error in 12 bits. The rest of the
-per-format constant is in the gain table below.
+This is ``e = z(R² - |z|² + 2·(Es - P̄))·2^-Q`` with ``P̄`` the mean power of
+the block. The factor ``2^-Q`` only keeps the error in 12 bits. The rest of
+the per-format constant is in the gain table below.
 
 The nearest-ring term alone has a second stable output gain near 0.39 of
 the right one, where every symbol falls inside the inner ring, and with
 noise and ISI it can be the only one. The common-scale term
-``Es - P̄`` pulls the block power towards ``Es`` and removes that fixed point.
-It is zero on average at the right gain without noise, and it contributes
-only along the gain of the whole tap vector to first order.
+``2·(Es - P̄)`` pulls the block power towards ``Es`` and removes that fixed
+point. It is zero on average at the right gain without noise, and it
+contributes only along the gain of the whole tap vector to first order.
+
+We weight the common-scale term by 2 rather than 1. In the start-up study
+(see Mode switch) the heavier term holds the output power near ``Es`` while
+the nearest-ring term still decides many symbols onto the wrong ring, so
+the running MSE is not read at a low gain, where it reads low. It also
+recovers a gain of 0.35 about twice as fast. The price is slower RD
+adaptation in every other mode (see Stability).
 
 Mode of a block
 ~~~~~~~~~~~~~~~
@@ -320,10 +327,10 @@ Reciprocal and gain
      - 2048
      - ``1024·B``
    * - RD, 16-QAM
-     - 706
-     - ``1024·B·2^Q·Es/(2·(E|s|⁴ + Es²))``, ``Es = 10``, ``E|s|⁴ = 132``
+     - 493
+     - ``1024·B·2^Q·Es/(2·(E|s|⁴ + 2·Es²))``, ``Es = 10``, ``E|s|⁴ = 132``
    * - RD, 64-QAM
-     - 655
+     - 462
      - same with ``Es = 42``, ``E|s|⁴ = 2436``
 
 ``B = 2`` is the loop gain constant (see Stability). ``M`` is rounded half
@@ -399,7 +406,7 @@ the pending set may change before the tagged update reaches the port.
 ``STEP_K`` is used clamped to 6..16 and ``HOLDOFF`` raised to ``D_LMS``.
 After ``i_rst_n`` the settings are the register reset values (``STEP_K =
 10``, ``FREEZE = 0``, ``FORCE_MODE = 0``, ``GUARD_EN = 0``, ``LEAK_SHIFT =
-0``, ``ENTER = 0x199A``, ``EXIT = 0x2000``, ``LOW = 0x20``, ``HIGH = 0x80``,
+0``, ``ENTER = 0x1456``, ``EXIT = 0x2000``, ``LOW = 0x28``, ``HIGH = 0x80``,
 ``THRESH = 64``, ``HOLDOFF = 32``). A soft reset keeps them.
 
 Mode switch
@@ -604,9 +611,11 @@ eigenvalue of a 25-tap window is twice the mean ``P``. We computed it as
 the ratio further, so the in-band gain is ``g_in = 2·B·2^-k`` at both CSPRs.
 An RD error scaled by a constant ``c`` has ``c·2·E|s|⁴/Es`` times the DD
 gain along the gain of the whole tap vector and ``c·Es`` times it in every
-other mode. The constants ``M`` set ``c = Es/(2·E|s|⁴)``, so the largest RD
-gain equals the DD gain and the other RD modes are slower by
-``Es²/(2·E|s|⁴)`` (0.38 for 16-QAM, 0.36 for 64-QAM).
+other mode. The common-scale term adds ``c·4·Es`` along the gain, so that
+mode has ``c·2·(E|s|⁴ + 2·Es²)/Es`` times the DD gain. The constants ``M``
+set ``c = Es/(2·(E|s|⁴ + 2·Es²))``, so the largest RD gain equals the DD
+gain and the other RD modes are slower by ``Es²/(2·(E|s|⁴ + 2·Es²))`` (0.15
+for 16-QAM and for 64-QAM).
 
 A mode with a loop delay of ``D`` blocks obeys
 ``v(n+1) = v(n) - g·v(n+1-D)``, which is stable for

@@ -49,8 +49,10 @@ class LmsConfig:
     force_mode: int = 0
     guard_en: int = 0
     leak_shift: int = 0
-    mse_enter: int = 0x0800
-    mse_exit: int = 0x1000
+    mse_enter: int = 0x1456
+    mse_exit: int = 0x2000
+    power_low: int = 0x28
+    power_high: int = 0x80
     guard_thresh: int = 64
     guard_holdoff: int = 32
 
@@ -129,7 +131,9 @@ def lms_recip_table():
 
 LMS_RECIP = lms_recip_table()
 LMS_GAIN_DD = 2048
-LMS_GAIN_RD = (1241, 1130)
+LMS_GAIN_RD = (493, 462)
+LMS_ES = (10, 42)
+RUNNING_SHIFT = 4  # running output power over 16 blocks
 
 
 def snr_table():
@@ -300,7 +304,14 @@ def demap_block(z_i, z_q, qam64, rotation, noise_scale):
     return word, per_symbol
 
 
-def lms_rd_error(a, b, qam64):
+def block_power(y_i, y_q, symbols):
+    """Mean |z|^2 of one FFE output block, LSB 2^-14."""
+    total = int(np.sum(y_i * y_i + y_q * y_q))
+    scale = (2 ** 17 + symbols) // (2 * symbols)
+    return (total * scale + (1 << 15)) >> 16
+
+
+def lms_rd_error(a, b, qam64, power_n):
     rings = (2, 10, 18, 26, 34, 50, 58, 74, 98) if qam64 else (2, 10, 18)
     mids = (6, 14, 22, 30, 42, 54, 66, 86) if qam64 else (6, 14)
     shift_q = 6 if qam64 else 4
@@ -308,7 +319,8 @@ def lms_rd_error(a, b, qam64):
     ring = np.full(s.shape, rings[0], dtype=np.int64)
     for mid, above in zip(mids, rings[1:]):
         ring = np.where(s >= mid << 14, above, ring)
-    r = saturate(((ring << 14) + 64 - s) >> 7, 14)
+    common = ((LMS_ES[qam64] << 14) - power_n) << 1
+    r = saturate(((ring << 14) + common + 64 - s) >> 7, 14)
     shift = 7 + shift_q
     e_i = saturate((a * r + (1 << (shift - 1))) >> shift, SOFT_W)
     e_q = saturate((b * r + (1 << (shift - 1))) >> shift, SOFT_W)
@@ -567,6 +579,8 @@ class Equalizer:
         self.m = 0
         self.power = 0
         self.power_loaded = False
+        self.running = 0
+        self.running_loaded = False
         self.hold = 0
         self.reset_hold = 0 if hard else RESET_HOLD
         if hard:
@@ -799,17 +813,33 @@ class Equalizer:
         self.mode_change = 0
         if zc.valid and not any_reset:
             u = zc.block
+            power_n = block_power(zc.y_i, zc.y_q, self.symbols)
             self.statistics["dd_blocks" if mode else "rd_blocks"] += 1
-            self.gradients[u] = self._gradient(u, zc, mode, settings, c)
+            self.gradients[u] = self._gradient(u, zc, mode, settings, c, power_n)
             self.gradients[u]["held"] = int(self.reset_hold != 0)
+
+            # Window test on W before this block's own update
+            es = LMS_ES[zc.qam64]
+            below = self.running_loaded and self.running < (settings.power_low * es << 12)
+            inside = (self.running_loaded and not below
+                      and self.running <= (settings.power_high * es << 12))
             if settings.force_mode == FORCE_RD:
                 new_mode = 0
             elif settings.force_mode == FORCE_DD:
                 new_mode = 1
             elif mode == 0:
-                new_mode = int(cur.mse.mse < settings.mse_enter)
+                new_mode = int(cur.mse.mse < settings.mse_enter and inside)
             else:
-                new_mode = int(not cur.mse.mse > settings.mse_exit)
+                new_mode = int(not (cur.mse.mse > settings.mse_exit or below))
+
+            # RUNNING POWER
+            if self.running_loaded:
+                self.running = self.running - ((self.running + (1 << (RUNNING_SHIFT - 1)))
+                                               >> RUNNING_SHIFT) + power_n
+            else:
+                self.running = power_n << RUNNING_SHIFT
+                self.running_loaded = True
+
             if self.reset_hold:
                 self.reset_hold -= 1
             if new_mode != mode:
@@ -818,7 +848,7 @@ class Equalizer:
                 self.statistics["mode_changes"] += 1
                 self.events.append((c, f"LMS mode {'DD' if new_mode else 'RD'}"))
 
-    def _gradient(self, u, zc, mode, settings, c):
+    def _gradient(self, u, zc, mode, settings, c, power_n):
         ffe = self.ffe_blocks.get(u)
         result = {"valid": 0, "block": u}
         if ffe is None or not ffe["candidate"] or u not in self.ms:
@@ -830,7 +860,7 @@ class Equalizer:
         if mode:
             e_i, e_q = lms_dd_error(a, b, zc.z_i[j], zc.z_q[j], zc.theta, qam64)
         else:
-            e_i, e_q = lms_rd_error(a, b, qam64)
+            e_i, e_q = lms_rd_error(a, b, qam64, power_n)
         ext_i, ext_q = self.extended(u)
         index = 2 * j[:, None] + ffe["p"] - np.arange(TAPS)[None, :] + 24
         xi, xq = ext_i[index], ext_q[index]
@@ -848,7 +878,8 @@ class Equalizer:
         g_q = (g_q * factor + (1 << (shift - 1))) >> shift
         return {"valid": 1, "block": u, "g_i": g_i, "g_q": g_q, "bank": ffe["bank"],
                 "freeze": settings.freeze, "leak": settings.leak_shift, "mode": mode,
-                "power": power, "loaded": loaded, "e_i": e_i, "e_q": e_q, "m": m}
+                "power": power, "loaded": loaded, "e_i": e_i, "e_q": e_q, "m": m,
+                "power_n": power_n}
 
     def _guard(self, c, cur, pending, any_reset, hold_now):
         settings = self.lms_active

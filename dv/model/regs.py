@@ -27,6 +27,7 @@ GUARD_CTRL = 0x13C
 CPR_CTRL = 0x140
 DEMAP_CTRL = 0x144
 MSE_CTRL = 0x148
+LMS_POWER_WINDOW = 0x14C
 TAP_INDEX = 0x200
 TAP_WDATA = 0x204
 SNAP_INDEX = 0x210
@@ -84,12 +85,13 @@ SHADOWS = {
     NCO_FREQ: (0, 0xFFFFFFFF),
     FFE_CTRL: (0, 0x1),
     LMS_CTRL: (0x0A, 0x1F171F),
-    LMS_MSE_ENTER: (0x066E, 0xFFFF),
-    LMS_MSE_EXIT: (0x1027, 0xFFFF),
+    LMS_MSE_ENTER: (0x1456, 0xFFFF),
+    LMS_MSE_EXIT: (0x2000, 0xFFFF),
     GUARD_CTRL: (0x200040, 0xFF00FF),
     CPR_CTRL: (0x0A04, 0x1F0F),
     DEMAP_CTRL: (0, 0x301),
     MSE_CTRL: (6, 0xF),
+    LMS_POWER_WINDOW: (0x8028, 0xFFFF),
 }
 
 # Read-write registers that take effect at once: reset value and writable bits
@@ -190,6 +192,8 @@ def cfg_fields(shadows):
         ("lms.guard_en", 1, lms >> 12 & 1),
         ("lms.mse_enter", 16, shadows[LMS_MSE_ENTER]),
         ("lms.mse_exit", 16, shadows[LMS_MSE_EXIT]),
+        ("lms.power_high", 8, shadows[LMS_POWER_WINDOW] >> 8 & 0xFF),
+        ("lms.power_low", 8, shadows[LMS_POWER_WINDOW] & 0xFF),
         ("lms.guard_thresh", 8, guard & 0xFF),
         ("lms.guard_holdoff", 8, guard >> 16 & 0xFF),
         ("cpr.kp_shift", 4, cpr & 0xF),
