@@ -455,6 +455,127 @@ inner ring. The power window tells the two apart. A power above the window
 does not send the engine back, because decision-directed adaptation pulls a
 high gain down by itself.
 
+Reset thresholds and window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We chose the reset values from a start-up study of the bit-exact model on
+both reference links (16-QAM, 20 dB SNR, roll-off 0.1, the 2-sps build at
+10 dB CSPR and the low-CSPR build at 6 dB CSPR). The equalizer model runs at
+140 lanes on FFE input blocks from the reconstruction model, with every LMS,
+phase tracker and MSE setting at its reset value (``make lms-startup``,
+which runs ``dv/model/lms_startup.py``). The reconstruction uses the
+settings of the target measurements (AGC gain set, carrier loop shift 6,
+NCO at the link offset).
+
+The running MSE folds the noise onto the nearest decision, so it changes
+little at low SNR. A Gaussian error at the right output power reads -9.6,
+-10.2, -11.0 and -12.8 dB at 3, 5, 8 and 12 dB SNR, and below the right
+power it reads lower. At convergence the running MSE read -12.5 to -13.1 dB
+on the 2-sps link and -11.7 to -12.1 dB on the low-CSPR link, in either
+mode. Forced DD adaptation from the floating-point taps with random taps
+added converged from an output MSE of -7 dB on the 2-sps link, but from
+-5 dB it fell to a gain of 0.64 at -4.7 dB. On the low-CSPR link, after an
+entry into DD mode at -7.3 dB, it stalled at a gain of 0.75 and -8.0 dB. The
+entry threshold therefore asks for about 8 dB of SNR:
+
+* ``ENTER = 0x1456`` (-11 dB) lies 0.7 dB above the highest reading at
+  convergence on the low-CSPR link. From the reset taps that link read
+  -11.0 to -11.3 dB in forced RD mode over 8,000 blocks, so -11.5 dB would
+  have kept it in RD mode.
+* ``EXIT = 0x2000`` (-9 dB) lies 3 dB above the readings at convergence on
+  both links.
+* ``LOW = 0x28`` (0.625). At convergence in DD mode ``W`` is 0.84 to 0.89 of
+  ``Es`` on the 2-sps link and 0.79 to 0.83 on the low-CSPR link, because the
+  gain settles below one with noise. The DD states that formed after an
+  early entry lay at 0.46 to 0.69. With ``LOW = 0x20`` (0.5) the engine
+  stayed in them. With 0x30 (0.75) it left them but changed mode up to 220
+  times in 3,000 blocks, and the margin to the low-CSPR link at convergence
+  was 0.3 dB.
+* ``HIGH = 0x80`` (2.0) keeps DD mode off above a gain of about 1.4.
+
+Results at ``k = 10`` after 4,000 blocks, gain and output MSE against the
+sent symbols over the last 100 blocks. The starts are the floating-point
+taps, the reset taps, the floating-point taps scaled by a gain, with random
+taps added up to a given output MSE, or delayed by a fraction of a symbol.
+The right gain is that of the first row (0.906 and 0.859).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - 2-sps: DD from block
+     - Gain, MSE (dB)
+     - Low-CSPR: DD from block
+     - Gain, MSE (dB)
+   * - floating-point taps
+     - 240
+     - 0.906, -11.77
+     - 269
+     - 0.859, -10.15
+   * - reset taps
+     - 313
+     - 0.878, -10.67
+     - 844
+     - 0.782, -8.16
+   * - gain 0.35
+     - 1,116 (21 changes)
+     - 0.898, -11.54
+     - 1,073 (13 changes)
+     - 0.815, -9.44
+   * - gain 0.5
+     - 783
+     - 0.902, -11.66
+     - 741 (7 changes)
+     - 0.849, -9.99
+   * - gain 1.4
+     - 342
+     - 0.905, -11.69
+     - 376
+     - 0.861, -10.10
+   * - gain 1.7
+     - 411
+     - 0.904, -11.55
+     - 665
+     - 0.857, -10.01
+   * - MSE -3 dB
+     - 1,192
+     - 0.858, -10.21
+     - never
+     - 0.763, -4.96
+   * - MSE -5 dB
+     - 738
+     - 0.896, -11.23
+     - never
+     - 0.817, -6.47
+   * - MSE -7 dB
+     - 446
+     - 0.902, -11.52
+     - 1,183 (5 changes)
+     - 0.788, -8.94
+   * - delay T/4
+     - 2,633
+     - 0.821, -9.42
+     - never
+     - 0.832, -7.13
+   * - delay 3T/8
+     - never
+     - 0.766, -4.72
+     - never
+     - 0.738, -4.52
+
+Every start reached the right gain within 0.5 dB and DD mode where its
+effective SNR came from the gain alone. No run settled in a collapsed gain.
+Starts with much ISI did not converge within 4,000 blocks, because RD
+adaptation removes ISI slowly (0.15 of the DD gain in every mode but the
+gain, see Stability) and decides many symbols onto the wrong ring below
+about 8 dB of SNR. A larger step helps only in part. With ``STEP_K = 8``
+the 2-sps link reached DD mode from the reset taps, the random-tap start at
+-3 dB and both delays, and came within 1.3 dB of the first row. On the
+low-CSPR link the T/4 delay converged, but the random-tap starts at -3 and
+-5 dB entered DD mode early, changed mode 29 and 103 times and stalled at
+-6.4 and -6.9 dB. A start from a poor preload therefore still needs the preload
+search of Stability.
+
 Tap guard
 ---------
 
@@ -680,6 +801,13 @@ targets``). The taps move to a worse fixed point rather than grow without
 bound, and the running MSE does not show it, because it is measured against
 the decisions. Steps of 2^-7 and smaller were not measured this way, and
 ``k = 16`` stayed within 0.6 dB in every case.
+
+Those figures predate the common-scale term of the RD error. In the model
+with it, forced RD mode from the floating-point taps over 8,000 blocks at
+140 lanes kept the output MSE within 0.74 dB of its first 100 blocks and the
+gain within 0.19 dB at ``k = 10`` on both links. At ``k = 6`` the MSE rose
+1.53 dB on the 2-sps link and 2.41 dB on the low-CSPR link, with the gain
+within 0.65 dB (``make lms-startup``).
 
 Convergence at ``k = 10``: a single in-band mode with an excess of ``X``
 times the steady-state MSE would fall to the 1 dB target in
