@@ -13,6 +13,8 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 TABLE = HERE / "mutants.tsv"
 RUNNER = ROOT / "dv" / "run_suites.py"
+sys.path.insert(0, str(RUNNER.parent))
+from run_suites import Slots  # noqa: E402
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "suite", "kind", "status"]
 
 
@@ -94,8 +96,11 @@ def run_one(row, options):
         "-j",
         "1",
     ]
+    # The slot taken for this mutant covers its runner, which must therefore
+    # take no token of make's jobserver.
+    env = dict(os.environ, MAKEFLAGS=re.sub(r"--jobserver-auth=\S+", "", os.environ.get("MAKEFLAGS", "")))
     with open(work / "runner.log", "w") as log:
-        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=os.environ)
+        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=env)
     if not summary.is_file():
         return "runner error", f"see {work / 'runner.log'}"
     with open(summary) as handle:
@@ -167,8 +172,17 @@ def main():
         return 0
 
     options.build.mkdir(parents=True, exist_ok=True)
+    slots = Slots(max(1, options.jobs))
+
+    def in_slot(row):
+        token = slots.take()
+        try:
+            return run_one(row, options)
+        finally:
+            slots.give(token)
+
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, options), rows))
+        outcomes = list(pool.map(in_slot, rows))
 
     # REPORT
     failed = []
