@@ -1,0 +1,130 @@
+// Multiplication of one point by a constant twiddle factor, rounded once per part.
+module bqk_fft_twiddle
+  import bqk_cdc_pkg::*;
+#(
+    parameter int unsigned LENGTH   = 16,  // block size of the radix-2^2 pair
+    parameter int unsigned EXPONENT = 1,   // twiddle W_LENGTH^EXPONENT
+    parameter int unsigned IN_W     = 16,
+    parameter int unsigned OUT_W    = 16,
+    parameter int unsigned SHIFT    = 0
+) (
+    input  logic             i_clk,
+    input  logic             i_valid,  // sum and carry registers hold a valid block
+    input  logic [ IN_W-1:0] i_i,
+    input  logic [ IN_W-1:0] i_q,
+    output logic [OUT_W-1:0] o_i,
+    output logic [OUT_W-1:0] o_q
+);
+
+  // CONSTANTS
+  localparam int COS = fft_twiddle_real(LENGTH, EXPONENT);
+  localparam int SIN = fft_twiddle_imag(LENGTH, EXPONENT);
+  localparam bit ROOT_HALF = fft_root_half(LENGTH, EXPONENT);
+  localparam int unsigned ROUND_SHIFT = FFT_FRAC + SHIFT;
+
+  // Pre-add of the shared sqrt(1/2) term: the part is K (sign_a a + sign_b b).
+  localparam int unsigned PRE_SUM = 0;  // a + b
+  localparam int unsigned PRE_A_MINUS_B = 1;
+  localparam int unsigned PRE_B_MINUS_A = 2;
+
+  function automatic int unsigned pre_mode(input int coef_a, input int coef_b);
+    if ((coef_a > 0) == (coef_b > 0)) return PRE_SUM;
+    return (coef_a > 0) ? PRE_A_MINUS_B : PRE_B_MINUS_A;
+  endfunction
+
+  function automatic int pre_constant(input int coef_a, input int coef_b);
+    if ((coef_a > 0) == (coef_b > 0)) return coef_a;
+    return (coef_a > 0) ? coef_a : coef_b;
+  endfunction
+
+  function automatic logic [IN_W:0] pre_add(input logic [IN_W-1:0] a, input logic [IN_W-1:0] b,
+                                            input int unsigned mode);
+    logic [IN_W:0] a_wide;
+    logic [IN_W:0] b_wide;
+    a_wide = {a[IN_W-1], a};
+    b_wide = {b[IN_W-1], b};
+    case (mode)
+      PRE_SUM: return a_wide + b_wide;
+      PRE_A_MINUS_B: return a_wide - b_wide;
+      default: return b_wide - a_wide;
+    endcase
+  endfunction
+
+  // Part I is COS a - SIN b, part Q is SIN a + COS b.
+  if (ROOT_HALF) begin : g_root_half
+    localparam int unsigned MODE_I = pre_mode(COS, -SIN);
+    localparam int unsigned MODE_Q = pre_mode(SIN, COS);
+    logic [IN_W:0] term_i;
+    logic [IN_W:0] term_q;
+
+    assign term_i = pre_add(i_i, i_q, MODE_I);
+    assign term_q = pre_add(i_i, i_q, MODE_Q);
+
+    bqk_fft_product #(
+        .OP_W       (IN_W + 1),
+        .CONST_A    (pre_constant(COS, -SIN)),
+        .CONST_B    (0),
+        .ROUND_SHIFT(ROUND_SHIFT),
+        .OUT_W      (OUT_W)
+    ) u_product_i (
+        .i_clk  (i_clk),
+        .i_valid(i_valid),
+        .i_a    (term_i),
+        .i_b    (term_i),
+        .o_value(o_i)
+    );
+
+    bqk_fft_product #(
+        .OP_W       (IN_W + 1),
+        .CONST_A    (pre_constant(SIN, COS)),
+        .CONST_B    (0),
+        .ROUND_SHIFT(ROUND_SHIFT),
+        .OUT_W      (OUT_W)
+    ) u_product_q (
+        .i_clk  (i_clk),
+        .i_valid(i_valid),
+        .i_a    (term_q),
+        .i_b    (term_q),
+        .o_value(o_q)
+    );
+  end else begin : g_general
+    bqk_fft_product #(
+        .OP_W       (IN_W),
+        .CONST_A    (COS),
+        .CONST_B    (-SIN),
+        .ROUND_SHIFT(ROUND_SHIFT),
+        .OUT_W      (OUT_W)
+    ) u_product_i (
+        .i_clk  (i_clk),
+        .i_valid(i_valid),
+        .i_a    (i_i),
+        .i_b    (i_q),
+        .o_value(o_i)
+    );
+
+    bqk_fft_product #(
+        .OP_W       (IN_W),
+        .CONST_A    (SIN),
+        .CONST_B    (COS),
+        .ROUND_SHIFT(ROUND_SHIFT),
+        .OUT_W      (OUT_W)
+    ) u_product_q (
+        .i_clk  (i_clk),
+        .i_valid(i_valid),
+        .i_a    (i_i),
+        .i_b    (i_q),
+        .o_value(o_q)
+    );
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (EXPONENT >= 3 * LENGTH / 4) begin : g_exponent_error
+    $error("twiddle exponent %0d out of range for length %0d", EXPONENT, LENGTH);
+  end
+  if (ROOT_HALF && (COS * COS != SIN * SIN)) begin : g_root_half_error
+    $error("sqrt(1/2) twiddle %0d/%0d has unequal parts", EXPONENT, LENGTH);
+  end
+`endif
+
+endmodule
