@@ -6,7 +6,7 @@ import time
 import cocotb
 import numpy as np
 
-from model import firmware, stimulus, targets
+from model import firmware, float_rx, stimulus, targets
 from model import regs as rm
 
 LANES = int(os.environ.get("BQK_LANES", "140"))
@@ -21,14 +21,16 @@ STEP_K = 10
 LENGTH_KM = 40.0
 
 # REFERENCE LINK
-CSPR_DB = 6.0 if LOW_CSPR else 10.0
-LINK_SYMBOLS = 260_000
+CSPR_DB = {0: 10.0, 1: 6.0}  # by build
+LINK_SYMBOLS = 540_000
 SETTLE_CYCLES = 150
 RUN_BLOCKS = 3000
 STEADY_BLOCKS = 1000
+REFERENCE_BLOCKS = RUN_BLOCKS
+ALIGN_BLOCKS = 24
 WINDOW = 10  # blocks in the running mean
 PRELOAD_BANK = 1
-PRELOAD_P = 0
+SEARCH_SETTLE = 160  # cycles from a trial swap to the MSE readings
 
 
 def lms_ctrl(step_k=STEP_K, freeze=0):
@@ -39,8 +41,7 @@ def reference_link(seed, low_cspr):
     """The reference link of a build at 40 km with a random sampling phase."""
     rng = np.random.default_rng(seed)
     sampling_phase = float(rng.uniform(0.0, 2.0))
-    cspr_db = 6.0 if low_cspr else 10.0
-    config = stimulus.LinkConfig(order=16, cspr_db=cspr_db, snr_db=20.0, rolloff=0.1,
+    config = stimulus.LinkConfig(order=16, cspr_db=CSPR_DB[low_cspr], snr_db=20.0, rolloff=0.1,
                                  length_km=LENGTH_KM)
     link = stimulus.make_link(rng, LINK_SYMBOLS, config)
     delayed = targets.fractional_delay(link.intensity, sampling_phase)
@@ -49,7 +50,8 @@ def reference_link(seed, low_cspr):
 
 
 def preload_taps(low_cspr):
-    return firmware.inverse_dispersion_taps(LENGTH_KM, firmware.preload_gain(6.0 if low_cspr else 10.0))
+    gain = firmware.preload_gain(CSPR_DB[low_cspr])
+    return firmware.inverse_dispersion_taps(LENGTH_KM, gain)
 
 
 def start_settings(word, codes):
@@ -74,16 +76,42 @@ SWAP_SETTINGS = {
 }
 
 
-def figures(z, symbols):
-    """Output MSE per block from the swap on, against the transmitted
-    symbols, and the convergence figures of the requirement."""
+def float_baseband(codes, word, low_cspr):
+    """Float receiver of the build with the 63-tap least-squares Hilbert FIR."""
+    fir = targets.hilbert_firs()["least-squares 63"]
+    intensity = targets.float_intensity(codes)
+    if not low_cspr:
+        return float_rx.receive(intensity, word, fir=fir)["baseband"]
+    interpolator, decimator = targets.upsampler_filters()
+    return float_rx.receive_upsampled(intensity, word, interpolator, decimator,
+                                      floor=targets.LOG_FLOOR_RESET, fir=fir)["baseband"]
+
+
+def optimum_taps(baseband, symbols, offset, gain):
+    """Least-squares float taps as FFE taps and window phase p, for a build
+    whose baseband sample n is float sample offset + n times gain."""
+    _, delay, taps = targets.best_float_ffe(baseband, symbols, 100, 30_000)
+    return np.sqrt(10.0) * taps / gain, (delay - offset) % 2
+
+
+def block_mse(z, symbols):
+    """Output MSE per block against the transmitted symbols, with the symbol
+    lag and complex gain found on the last STEADY_BLOCKS blocks."""
     soft = z.ravel()
     tail = soft[-STEADY_BLOCKS * z.shape[1]:]
     lag, fit = targets.find_lag(tail[:6000], symbols)
     lag -= soft.size - tail.size
     reference = np.sqrt(10.0) * symbols[lag:lag + soft.size].reshape(z.shape)
-    mse = targets.data_mse(z, reference)
+    return targets.data_mse(z, reference), lag, fit
+
+
+def figures(z, symbols, optimum_z):
+    """The convergence figures of the requirement for the run from the
+    preload (z) and the steady state of the run from the optimum taps."""
+    mse, lag, fit = block_mse(z, symbols)
+    optimum_mse, _, optimum_fit = block_mse(optimum_z, symbols)
     steady = np.mean(mse[-STEADY_BLOCKS:])
+    optimum = np.mean(optimum_mse[-STEADY_BLOCKS:])
     smooth = np.convolve(mse, np.ones(WINDOW) / WINDOW, mode="valid")  # entry i ends at block i+WINDOW-1
     limit = steady * 10 ** (CONVERGENCE_BOUND_DB / 10)
     target_block = CONVERGENCE_SYMBOLS // z.shape[1]  # last block inside the window
@@ -103,7 +131,13 @@ def figures(z, symbols):
                             else WINDOW * z.shape[1]),
         "trace_db": [targets.db(np.mean(mse[first:first + 100])) for first in range(0, 1000, 100)],
         "dd_steady_db": targets.db(np.mean(targets.dd_mse(z)[-STEADY_BLOCKS:])),
-        "passed": bool(at_target <= limit),
+        "optimum_db": targets.db(optimum),
+        "optimum_start_db": targets.db(np.mean(optimum_mse[:WINDOW])),
+        "optimum_gain": abs(optimum_fit) / np.sqrt(10.0),
+        "steady_above_db": targets.db(steady / optimum),
+        "within": bool(at_target <= limit),
+        "same_steady": bool(steady <= optimum * 10 ** (CONVERGENCE_BOUND_DB / 10)),
+        "passed": bool(at_target <= limit and steady <= optimum * 10 ** (CONVERGENCE_BOUND_DB / 10)),
     }
 
 
@@ -114,7 +148,10 @@ def describe(result):
             f"blocks); within 1 dB after {result['first_symbols']} symbols, and from "
             f"{result['settled_symbols']} symbols on; per 100 blocks "
             + " ".join(f"{value:.2f}" for value in result["trace_db"])
-            + f" dB; decision-directed MSE steady {result['dd_steady_db']:.2f} dB; output gain "
+            + f" dB; decision-directed MSE steady {result['dd_steady_db']:.2f} dB; steady state "
+            f"from the float taps {result['optimum_db']:.2f} dB after a start at "
+            f"{result['optimum_start_db']:.2f} dB, gain {result['optimum_gain']:.3f} (the run's own is "
+            f"{result['steady_above_db']:.2f} dB above it); output gain "
             f"{abs(result['gain']) / np.sqrt(10.0):.3f} of the grid at "
             f"{np.degrees(np.angle(result['gain'])):.0f} deg")
 
@@ -134,8 +171,8 @@ class ModelBench:
         self.position = 0
         self.valid = 0
         self.cycle = 0
-        self.recording = False
-        self.records = []  # (cycle, swap, z) of every valid phase tracker block
+        self.records = None  # (cycle, swap, z) of every valid phase tracker block
+        self.inputs = None  # FFE input blocks, for the alignment
 
     def tick(self, rst_n=1, apb=None):
         data = self.blocks[self.position % len(self.blocks)]
@@ -146,8 +183,13 @@ class ModelBench:
         regs_out, _, _, _ = self.model.step(port)
         self.cycle += 1
         cpr = self.model.equalizer.current.cpr
-        if self.recording and cpr.valid:
-            self.records.append((self.cycle, cpr.swap, (cpr.z_i + 1j * cpr.z_q) / targets.SOFT_SCALE))
+        if self.records is not None and cpr.valid:
+            self.records.append((self.cycle, cpr.swap,
+                                 (cpr.z_i + 1j * cpr.z_q) / targets.SOFT_SCALE))
+        front = self.model.recon.outputs[self.model.front]
+        if self.inputs is not None and front.valid:
+            self.inputs.append((self.cycle, (front.data[0] + 1j * front.data[1])
+                                / targets.FIELD_SCALE))
         return regs_out
 
     def transfer(self, write, address, data=0):
@@ -165,22 +207,65 @@ class ModelBench:
         for _ in range(count):
             self.tick()
 
-    def apply(self, settings):
+    def wait_not_busy(self):
         for _ in range(200):
             if not self.transfer(False, rm.STATUS) & rm.STATUS_APPLY_BUSY:
-                break
-        else:
-            raise AssertionError("STATUS.APPLY_BUSY stayed set")
+                return
+        raise AssertionError("STATUS.APPLY_BUSY stayed set")
+
+    def apply(self, settings):
+        self.wait_not_busy()
         for address, value in settings.items():
             self.transfer(True, address, value)
         self.transfer(True, rm.CMD, rm.CMD_APPLY)
 
     def load_bank(self, bank, taps, p):
+        self.wait_not_busy()
         for index, word in enumerate(firmware.tap_words(taps)):
             self.transfer(True, rm.TAP_INDEX, index | bank << 8)
             self.transfer(True, rm.TAP_WDATA, word)
         self.transfer(True, rm.TAP_INDEX, firmware.TAPS | bank << 8)
         self.transfer(True, rm.TAP_WDATA, p)
+
+    def search_p(self, taps):
+        """Window phase with the lower MSE register, LMS frozen, as the LMS
+        notes ask of firmware; returns (p, readings)."""
+        readings = []
+        for p in (0, 1):
+            bank = PRELOAD_BANK ^ p
+            self.load_bank(bank, taps, p)
+            self.apply({rm.FFE_CTRL: bank})
+            self.cycles(SEARCH_SETTLE)
+            values = []
+            for _ in range(4):
+                values.append(self.transfer(False, rm.MSE))
+                self.cycles(10)
+            readings.append(float(np.mean(values)))
+        return int(np.argmin(readings)), readings
+
+    def swap_run(self, bank, taps, p, settings, blocks):
+        """Load a bank, swap it in and return ``blocks`` phase tracker blocks
+        from the first one equalized with it."""
+        self.load_bank(bank, taps, p)
+        self.records = []
+        self.apply({**settings, rm.FFE_CTRL: bank})
+        while not any(record[1] for record in self.records) or len(self.records) < blocks + 60:
+            self.tick()
+        first = next(index for index, record in enumerate(self.records) if record[1])
+        kept = self.records[first:first + blocks]
+        self.records = None
+        cycles = np.array([record[0] for record in kept])
+        assert np.all(np.diff(cycles) == 1), "phase tracker output not continuous"
+        return np.array([record[2] for record in kept])
+
+    def alignment(self, baseband):
+        """Offset and gain of the FFE input against the float baseband."""
+        self.inputs = []
+        while len(self.inputs) < ALIGN_BLOCKS:
+            self.tick()
+        samples = np.concatenate([block for _, block in self.inputs])
+        self.inputs = None
+        return targets.find_lag(samples, baseband)
 
 
 def model_run(lanes, low_cspr, seed, blocks=RUN_BLOCKS):
@@ -193,18 +278,20 @@ def model_run(lanes, low_cspr, seed, blocks=RUN_BLOCKS):
     bench.valid = 1
     bench.apply(start_settings(word, codes))
     bench.cycles(SETTLE_CYCLES)
-    bench.load_bank(PRELOAD_BANK, preload_taps(low_cspr), PRELOAD_P)
-    bench.recording = True
-    bench.apply(SWAP_SETTINGS)
-    while sum(1 for record in bench.records if record[1]) == 0 or len(bench.records) < blocks + 60:
-        bench.tick()
-    first = next(index for index, record in enumerate(bench.records) if record[1])
-    kept = bench.records[first:first + blocks]
-    cycles = np.array([record[0] for record in kept])
-    assert np.all(np.diff(cycles) == 1), "phase tracker output not continuous"
-    result = figures(np.array([record[2] for record in kept]), link.symbols)
+    taps = preload_taps(low_cspr)
+    p, readings = bench.search_p(taps)
+    z = bench.swap_run(PRELOAD_BANK, taps, p, SWAP_SETTINGS, blocks)
+    mode = bench.model.equalizer.current.lms.dd_mode
+
+    baseband = float_baseband(codes, word, low_cspr)
+    offset, gain = bench.alignment(baseband)
+    taps, p = optimum_taps(baseband, link.symbols, offset, gain)
+    optimum_z = bench.swap_run(1 - PRELOAD_BANK, taps, p, {}, REFERENCE_BLOCKS)
+    result = figures(z, link.symbols, optimum_z)
     result["sampling_phase"] = sampling_phase
-    result["mode"] = bench.model.equalizer.current.lms.dd_mode
+    result["mode"] = mode
+    result["p"] = p
+    result["search_db"] = [targets.db(max(value, 1) / 65536) for value in readings]
     return result
 
 
@@ -213,66 +300,111 @@ def model_run(lanes, low_cspr, seed, blocks=RUN_BLOCKS):
 async def test_convergence(dut):
     """Reference link of the build at 40 km with a random sampling phase:
     taps for 40 km of dispersion alone preloaded into the inactive bank and
-    swapped in with the LMS at 2^-10; output MSE within 1 dB of steady state
-    in 30,000 symbols."""
-    from test_targets import TopEnv, cpr_symbols, record_result
+    swapped in with the LMS at 2^-10. The output MSE must come within 1 dB of
+    steady state in 30,000 symbols, and that steady state must be within
+    1 dB of the one the LMS holds from the least-squares float taps."""
+    from test_targets import TopEnv, cpr_symbols, measure_alignment, record_result
 
     link, codes, sampling_phase = reference_link(SEED, LOW_CSPR)
     word = stimulus.offset_word(link.offset_hz)
-    taps = preload_taps(LOW_CSPR)
     env = TopEnv(dut, "convergence on the reference link")
     await env.start(targets.pack_blocks(codes, LANES))
     env.flag("cpr_swap", dut.u_cpr.o_swap)
     await env.apply(start_settings(word, codes))
     await env.cycles(SETTLE_CYCLES)
 
-    await env.wait_not_busy()
-    for index, tap_word in enumerate(firmware.tap_words(taps)):
-        await env.write(rm.TAP_INDEX, index | PRELOAD_BANK << 8)
-        await env.write(rm.TAP_WDATA, tap_word)
-    await env.write(rm.TAP_INDEX, firmware.TAPS | PRELOAD_BANK << 8)
-    await env.write(rm.TAP_WDATA, PRELOAD_P)
-    env.probe("z_i", dut.u_cpr.o_z_i, dut.u_cpr.o_valid)
-    env.probe("z_q", dut.u_cpr.o_z_q, dut.u_cpr.o_valid)
-    start = await env.apply(SWAP_SETTINGS)
-    await env.cycles(RUN_BLOCKS + 60)
-    records_i, records_q = env.stop_probe("z_i"), env.stop_probe("z_q")
+    async def swap_run(bank, taps, p, settings, blocks):
+        await env.wait_not_busy()
+        for index, tap_word in enumerate(firmware.tap_words(taps)):
+            await env.write(rm.TAP_INDEX, index | bank << 8)
+            await env.write(rm.TAP_WDATA, tap_word)
+        await env.write(rm.TAP_INDEX, firmware.TAPS | bank << 8)
+        await env.write(rm.TAP_WDATA, p)
+        env.probe("z_i", dut.u_cpr.o_z_i, dut.u_cpr.o_valid)
+        env.probe("z_q", dut.u_cpr.o_z_q, dut.u_cpr.o_valid)
+        start = await env.apply({**settings, rm.FFE_CTRL: bank})
+        await env.cycles(blocks + 60)
+        cycles, z = cpr_symbols(env.stop_probe("z_i"), env.stop_probe("z_q"))
+        swaps = [cycle for cycle in env.flags["cpr_swap"][1] if cycle >= start]
+        assert swaps, "no phase tracker block flagged with the swap"
+        keep = cycles >= swaps[0]
+        cycles, z = cycles[keep][:blocks], z[keep][:blocks]
+        assert cycles.size == blocks, f"only {cycles.size} blocks recorded"
+        assert np.all(np.diff(cycles) == 1), "phase tracker output not continuous"
+        return z
+
+    # window phase search with the LMS frozen
+    preload = preload_taps(LOW_CSPR)
+    readings = []
+    for trial in (0, 1):
+        bank = PRELOAD_BANK ^ trial
+        await env.wait_not_busy()
+        for index, tap_word in enumerate(firmware.tap_words(preload)):
+            await env.write(rm.TAP_INDEX, index | bank << 8)
+            await env.write(rm.TAP_WDATA, tap_word)
+        await env.write(rm.TAP_INDEX, firmware.TAPS | bank << 8)
+        await env.write(rm.TAP_WDATA, trial)
+        await env.apply({rm.FFE_CTRL: bank})
+        await env.cycles(SEARCH_SETTLE)
+        values = []
+        for _ in range(4):
+            values.append(await env.read(rm.MSE))
+            await env.cycles(10)
+        readings.append(float(np.mean(values)))
+    p = int(np.argmin(readings))
+    search_db = [targets.db(max(value, 1) / 65536) for value in readings]
+
+    z = await swap_run(PRELOAD_BANK, preload, p, SWAP_SETTINGS, RUN_BLOCKS)
     status = await env.read(rm.STATUS)
     mse_register = await env.read(rm.MSE)
+
+    fir = targets.hilbert_firs()["least-squares 63"]
+    floor = targets.LOG_FLOOR_RESET if LOW_CSPR else 1e-6
+    _, offset, gain, _ = await measure_alignment(env, codes, word, fir, floor=floor)
+    taps, optimum_p = optimum_taps(float_baseband(codes, word, LOW_CSPR), link.symbols, offset,
+                                   gain)
+    optimum_z = await swap_run(1 - PRELOAD_BANK, taps, optimum_p, {}, REFERENCE_BLOCKS)
     seconds = env.finish()
 
-    cycles, z = cpr_symbols(records_i, records_q)
-    swaps = [cycle for cycle in env.flags["cpr_swap"][1] if cycle >= start]
-    assert swaps, "no phase tracker block flagged with the swap"
-    keep = cycles >= swaps[0]
-    cycles, z = cycles[keep][:RUN_BLOCKS], z[keep][:RUN_BLOCKS]
-    assert cycles.size == RUN_BLOCKS, f"only {cycles.size} blocks recorded"
-    assert np.all(np.diff(cycles) == 1), "phase tracker output not continuous"
-    result = figures(z, link.symbols)
+    result = figures(z, link.symbols, optimum_z)
     build = "low-CSPR" if LOW_CSPR else "2-sps"
-    env.log(f"{build} reference link, CSPR {CSPR_DB:.0f} dB, 40 km, sampling phase "
+    cspr_db = CSPR_DB[LOW_CSPR]
+    env.log(f"{build} reference link, CSPR {cspr_db:.0f} dB, 40 km, sampling phase "
             f"{sampling_phase:.3f} samples, preload for {LENGTH_KM:.0f} km of dispersion at gain "
-            f"{firmware.preload_gain(CSPR_DB):.2f}, p {PRELOAD_P}; " + describe(result)
-            + f"; MSE register {targets.db(max(mse_register, 1) / 65536):.2f} dB, DD mode "
-            f"{bool(status & rm.STATUS_DD_MODE)}; {seconds:.1f} s wall")
+            f"{firmware.preload_gain(cspr_db):.2f}, p {p} (MSE register {search_db[0]:.2f} dB "
+            f"at p 0, {search_db[1]:.2f} dB at p 1; p {optimum_p} for the float taps); "
+            + describe(result)
+            + f"; at the end of the run MSE register {targets.db(max(mse_register, 1) / 65536):.2f} "
+            f"dB, DD mode {bool(status & rm.STATUS_DD_MODE)}; {seconds:.1f} s wall")
 
     name = "convergence_reference"
-    record_result(name, "link", f"{build} 16-QAM 40 km CSPR {CSPR_DB:.0f} dB SNR 20 dB roll-off "
+    record_result(name, "link", f"{build} 16-QAM 40 km CSPR {cspr_db:.0f} dB SNR 20 dB roll-off "
                   f"0.1 sampling phase {sampling_phase:.3f}", "-", "-", True)
+    record_result(name, "window phase p of the preload (MSE register at p 0 and 1)",
+                  f"{p} ({search_db[0]:.2f} {search_db[1]:.2f} dB)", "-", "-", True)
     record_result(name, "output MSE at start", f"{result['start_db']:.2f}", "-", "dB", True)
     record_result(name, "steady-state output MSE", f"{result['steady_db']:.2f}", "-", "dB", True)
     record_result(name, f"MSE above steady state at {CONVERGENCE_SYMBOLS} symbols",
                   f"{result['above_db']:.2f}", f"<= {CONVERGENCE_BOUND_DB}", "dB",
-                  result["passed"])
+                  result["within"])
     record_result(name, "symbols to within 1 dB", result["first_symbols"],
-                  f"<= {CONVERGENCE_SYMBOLS}", "symbols", result["passed"])
+                  f"<= {CONVERGENCE_SYMBOLS}", "symbols", result["within"])
+    record_result(name, "symbols to stay within 1 dB", result["settled_symbols"], "-", "symbols",
+                  True)
+    record_result(name, "steady-state output MSE from the least-squares float taps",
+                  f"{result['optimum_db']:.2f}", "-", "dB", True)
+    record_result(name, "steady state above the one from the float taps",
+                  f"{result['steady_above_db']:.2f}", f"<= {CONVERGENCE_BOUND_DB}", "dB",
+                  result["same_steady"])
     record_result(name, "steady-state output gain against the grid",
                   f"{abs(result['gain']) / np.sqrt(10.0):.3f}", "-", "-", True)
-    record_result(name, "decision-directed mode at the end", bool(status & rm.STATUS_DD_MODE),
-                  "-", "-", True)
+    record_result(name, "decision-directed mode at the end of the run",
+                  bool(status & rm.STATUS_DD_MODE), "-", "-", True)
     record_result(name, "wall time", f"{seconds:.1f}", "-", "s", True)
     assert result["passed"], (f"MSE {result['above_db']:.2f} dB above steady state at "
-                              f"{CONVERGENCE_SYMBOLS} symbols")
+                              f"{CONVERGENCE_SYMBOLS} symbols, steady state "
+                              f"{result['steady_above_db']:.2f} dB above the one from the "
+                              f"float taps")
 
 
 def main():
@@ -285,7 +417,8 @@ def main():
     started = time.monotonic()
     result = model_run(options.lanes, options.low_cspr, options.seed, options.blocks)
     print(f"model, {options.lanes} lanes, low-CSPR {options.low_cspr}, seed {options.seed}, "
-          f"sampling phase {result['sampling_phase']:.3f}: " + describe(result)
+          f"sampling phase {result['sampling_phase']:.3f}, p {result['p']} (MSE register "
+          + " ".join(f"{value:.2f}" for value in result["search_db"]) + " dB): " + describe(result)
           + f"; DD mode at the end {result['mode']}; "
           f"{'pass' if result['passed'] else 'FAIL'}; {time.monotonic() - started:.0f} s")
     return 0 if result["passed"] else 1
