@@ -245,10 +245,11 @@ contributes only along the gain of the whole tap vector to first order.
 
 We weight the common-scale term by 2 rather than 1. In the start-up study
 (see Mode switch) the heavier term holds the output power near ``Es`` while
-the nearest-ring term still decides many symbols onto the wrong ring, so
-the running MSE is not read at a low gain, where it reads low. It also
-recovers a gain of 0.35 about twice as fast. The price is slower RD
-adaptation in every other mode (see Stability).
+the nearest-ring term still decides many symbols onto the wrong ring. The
+running MSE, which reads too low at a low gain, is then rarely compared with
+the entry threshold at such a gain. The heavier term also recovers a gain
+of 0.35 about 1.5 times as fast. The price is slower RD adaptation in every
+other mode (see Stability).
 
 Mode of a block
 ~~~~~~~~~~~~~~~
