@@ -1,4 +1,4 @@
-// Sum of two constant products in one carry-save tree, rounded once.
+// Sum of two constant products in one carry-save tree and one final add, rounded once.
 module bqk_fft_product
   import bqk_cdc_pkg::*;
 #(
@@ -9,7 +9,7 @@ module bqk_fft_product
     parameter int unsigned OUT_W       = 16
 ) (
     input  logic             i_clk,
-    input  logic             i_valid,  // sum and carry registers hold a valid block
+    input  logic             i_valid,  // the operands are valid
     input  logic [ OP_W-1:0] i_a,
     /* verilator lint_off UNUSEDSIGNAL */
     // Unused where CONST_B is zero.
@@ -149,14 +149,6 @@ module bqk_fft_product
     end
   end
 
-  logic [ACC_W-1:0] sum_r;
-  logic [ACC_W-1:0] carry_r;
-
-  always_ff @(posedge i_clk) begin
-    sum_r   <= row[ROWS-2];
-    carry_r <= row[ROWS-1];
-  end
-
   // FINAL ADD AND ROUNDING
   // The bits below the rounding point only feed the carry, and the top bits
   // are sign copies.
@@ -165,7 +157,7 @@ module bqk_fft_product
   /* verilator lint_on UNUSEDSIGNAL */
   logic [OUT_W-1:0] value_r;
 
-  assign full_sum = sum_r + carry_r;
+  assign full_sum = row[ROWS-2] + row[ROWS-1];
 
   always_ff @(posedge i_clk) begin
     value_r <= full_sum[ROUND_SHIFT+:OUT_W];

@@ -9,7 +9,7 @@ module bqk_fft_twiddle
     parameter int unsigned SHIFT    = 0
 ) (
     input  logic             i_clk,
-    input  logic             i_valid,  // sum and carry registers hold a valid block
+    input  logic             i_valid,  // the operand registers hold a valid block
     input  logic [ IN_W-1:0] i_i,
     input  logic [ IN_W-1:0] i_q,
     output logic [OUT_W-1:0] o_i,
@@ -54,11 +54,13 @@ module bqk_fft_twiddle
   if (ROOT_HALF) begin : g_root_half
     localparam int unsigned MODE_I = pre_mode(COS, -SIN);
     localparam int unsigned MODE_Q = pre_mode(SIN, COS);
-    logic [IN_W:0] term_i;
-    logic [IN_W:0] term_q;
+    logic [IN_W:0] term_i_r;
+    logic [IN_W:0] term_q_r;
 
-    assign term_i = pre_add(i_i, i_q, MODE_I);
-    assign term_q = pre_add(i_i, i_q, MODE_Q);
+    always_ff @(posedge i_clk) begin
+      term_i_r <= pre_add(i_i, i_q, MODE_I);
+      term_q_r <= pre_add(i_i, i_q, MODE_Q);
+    end
 
     bqk_fft_product #(
         .OP_W       (IN_W + 1),
@@ -69,8 +71,8 @@ module bqk_fft_twiddle
     ) u_product_i (
         .i_clk  (i_clk),
         .i_valid(i_valid),
-        .i_a    (term_i),
-        .i_b    (term_i),
+        .i_a    (term_i_r),
+        .i_b    (term_i_r),
         .o_value(o_i)
     );
 
@@ -83,11 +85,20 @@ module bqk_fft_twiddle
     ) u_product_q (
         .i_clk  (i_clk),
         .i_valid(i_valid),
-        .i_a    (term_q),
-        .i_b    (term_q),
+        .i_a    (term_q_r),
+        .i_b    (term_q_r),
         .o_value(o_q)
     );
   end else begin : g_general
+    // Operand register, so that every point of the stage has the latency of the pre-add.
+    logic [IN_W-1:0] operand_i_r;
+    logic [IN_W-1:0] operand_q_r;
+
+    always_ff @(posedge i_clk) begin
+      operand_i_r <= i_i;
+      operand_q_r <= i_q;
+    end
+
     bqk_fft_product #(
         .OP_W       (IN_W),
         .CONST_A    (COS),
@@ -97,8 +108,8 @@ module bqk_fft_twiddle
     ) u_product_i (
         .i_clk  (i_clk),
         .i_valid(i_valid),
-        .i_a    (i_i),
-        .i_b    (i_q),
+        .i_a    (operand_i_r),
+        .i_b    (operand_q_r),
         .o_value(o_i)
     );
 
@@ -111,8 +122,8 @@ module bqk_fft_twiddle
     ) u_product_q (
         .i_clk  (i_clk),
         .i_valid(i_valid),
-        .i_a    (i_i),
-        .i_b    (i_q),
+        .i_a    (operand_i_r),
+        .i_b    (operand_q_r),
         .o_value(o_q)
     );
   end

@@ -311,10 +311,11 @@ bank is lossless. Rails, a full-scale tone and full-scale random vectors
 also come back exactly. For a bank that is not the identity the output
 rounding adds its own 1/12 LSB², and the transform pair adds about
 0.002 LSB² to it, which is what the two guard bits buy. Without them
-(``GUARD = 0``) the unit bank costs 0.02 dB at ``N = 256`` and up to 7 % of
-the samples come back off by one LSB. ``F`` matters less: 10 and 12 twiddle
-fraction bits give the same loss. We keep 12 because the constants'
-gain error then stays below the rounding noise for full-scale signals.
+(``GUARD = 0``) about 5 % of the samples at ``N = 256`` come back off by
+one LSB, and the unit bank costs 0.01 to 0.02 dB. ``F`` matters less, as 10
+and 12 twiddle fraction bits give the same loss. We keep 12 because the
+constants' gain error then stays below the rounding noise for full-scale
+signals.
 
 ``SHIFT = 0`` in the forward instance keeps the full growth of the
 transform, so its rounding works on the largest signal. ``SHIFT = 2`` in
@@ -326,11 +327,12 @@ Pipeline and latency
 
 Every pair takes one cycle for its two butterfly layers (two
 carry-propagate adds in series, the ``-j`` is a swap and a choice of add or
-subtract) and, when it has a twiddle stage, two more: one for the
-carry-save tree of the partial products, and one for the final add with
-the rounding. Points with a trivial twiddle pass the same two registers,
-so every point of a stage has the same latency. The radix-2 stage takes one
-cycle.
+subtract) and, when it has a twiddle stage, two more. The first registers
+the operands of the twiddle product, and for the ``(±1 ± j)/√2`` points it
+forms the sum or difference of I and Q on the way. The second holds the
+carry-save tree, the final add and the rounding. Points with a trivial
+twiddle pass the same two registers, so every point of a stage has the same
+latency. The radix-2 stage takes one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -368,10 +370,9 @@ constants: a digit ``d`` at position ``k`` selects the operand at bit
 at bit ``2k + 1`` (``d = -2``), and every inverse brings a carry-in at its
 lowest bit. The carry-ins and the rounding constant ``2^(F + SHIFT - 1)``
 are one constant row of the tree. A constant of 12 fraction bits has at
-most 7 nonzero digits, so a tree has at most 15 rows and six 3:2 levels. The
-factors ``(±1 ± j)/√2`` first form ``±a ± b`` with one add and take the 5
-nonzero digits of ``K`` on it. The trivial twiddles put the operand or its inverse
-in the sum register and the rounding and carry-in constant in the carry
-register, so the final add is the rounding. Every tree is exact modulo its
-accumulator width, ``IN_W + F + 2`` bits for an input of ``IN_W`` bits,
-before the shift.
+most 7 nonzero digits, so a tree has at most 15 rows and six 3:2 levels.
+The factors ``(±1 ± j)/√2`` take the 5 nonzero digits of ``K`` on the
+registered ``±a ± b``. A trivial twiddle leaves one row of the operand or
+its inverse beside the constant row, so the final add is the rounding.
+Every tree is exact modulo its accumulator width, ``IN_W + F + 2`` bits
+for an operand of ``IN_W`` bits, before the shift.

@@ -216,7 +216,7 @@ def main():
     parser.add_argument("--frac", type=int, default=12, help="twiddle fraction bits")
     parser.add_argument("--forward-shift", type=int, default=0)
     parser.add_argument("--inverse-shift", type=int, default=2)
-    parser.add_argument("--blocks", type=int, default=400)
+    parser.add_argument("--blocks", type=int, default=1000)
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--sweep", action="store_true", help="also sweep guard bits and twiddle bits")
     args = parser.parse_args()
