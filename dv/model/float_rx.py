@@ -110,19 +110,30 @@ def ideal_decimate(signal, factor=2):
 
 # HALF-BAND FILTERS
 def halfband(taps, passband):
-    """Half-band lowpass of ``taps`` taps (4j + 3) with a passband gain of one.
+    """Half-band lowpass of ``taps`` taps (4j + 3) with a gain of exactly
+    one at DC.
 
     The centre tap is one half and the odd offsets m = +-1, +-3, ... are a
     least-squares fit of a flat passband over [0, passband] cycles per
-    sample. The response is then one minus its mirror about a quarter of the
-    sample rate, so the stopband starts at 0.5 - passband.
+    sample, constrained to unit gain at DC. The response is then one minus
+    its mirror about a quarter of the sample rate, so the stopband starts at
+    0.5 - passband.
     """
     if taps % 4 != 3:
         raise ValueError("a half-band filter has 4j + 3 taps")
     offsets = np.arange(1, taps // 2 + 1, 2)
     frequency = np.linspace(0.0, passband, 4000)
     basis = 2.0 * np.cos(2.0 * np.pi * np.outer(frequency, offsets))
-    weights, *_ = np.linalg.lstsq(basis, np.full(frequency.size, 0.5), rcond=None)
+
+    # The weights are a particular solution of 2 sum(weights) = 1/2 plus a
+    # least-squares part in the null space of that constraint. Without it the
+    # odd phase of the interpolator has another gain at DC than the even
+    # phase, which puts an image of the carrier at the output Nyquist
+    # frequency.
+    particular = np.full(offsets.size, 0.25 / offsets.size)
+    null_space = np.linalg.svd(np.ones((1, offsets.size)))[2][1:].T
+    free, *_ = np.linalg.lstsq(basis @ null_space, 0.5 - basis @ particular, rcond=None)
+    weights = particular + null_space @ free
     response = np.zeros(taps)
     response[taps // 2] = 0.5
     response[taps // 2 + offsets] = weights
