@@ -88,3 +88,154 @@ Settings
 
 ``floor_level`` resets to 1 with ``i_rst_n`` and is kept through a soft
 reset. The tagged block's own samples are clamped with the new floor.
+
+Floor setting
+-------------
+
+Where the signal nearly cancels the carrier, the intensity of a sample is
+close to zero and its log amplitude is set by noise and rounding. The
+Hilbert FIR spreads the error of such a sample over the phase of 63
+samples. A higher floor limits that error, at the cost of a bounded
+amplitude error on the clamped samples, so the best floor is well above
+one LSB at low CSPR.
+
+We swept ``LOG_FLOOR`` with ``python3 dv/model/floor_sweep.py`` on the
+reference link of each build (16-QAM, 20 dB SNR, roll-off 0.1, 10 dB CSPR
+for the 2-sps build and 6 dB for the low-CSPR build, seeds 48 and 49 of
+40,000 symbols each). The bit-exact chain of the reconstruction model runs
+at every floor, and the float receiver of the same tap counts clamps at
+``LOG_FLOOR/IREF``. Each baseband is equalized by a 25-tap T/2 equalizer
+whose float taps are a least-squares fit to the sent symbols on that
+baseband, so the figure is the best that fixed taps can do and does not
+depend on where the taps come from. The same taps rounded to 12-bit tap
+words in the model's FFE arithmetic give the same SNR within 0.01 dB. We
+did not run the LMS engine, so its adaptation loss comes on top and is
+measured by the target tests.
+
+.. list-table:: Output SNR against LOG_FLOOR (dB)
+   :header-rows: 1
+
+   * - ``LOG_FLOOR``
+     - 2-sps, float
+     - 2-sps, bit-exact
+     - Low-CSPR, float
+     - Low-CSPR, bit-exact
+     - Low-CSPR, clamped samples
+   * - none (float, 10^-6 of the mean)
+     - 11.66
+     -
+     - 8.20
+     -
+     -
+   * - 1
+     - 11.83
+     - 11.81
+     - 10.03
+     - 10.01
+     - 0.29 %
+   * - 2
+     - 11.86
+     - 11.84
+     - 10.24
+     - 10.21
+     - 0.30 %
+   * - 4
+     - 11.88
+     - 11.87
+     - 10.44
+     - 10.42
+     - 0.39 %
+   * - 8
+     - 11.90
+     - 11.87
+     - 10.69
+     - 10.67
+     - 0.49 %
+   * - 16
+     - 11.92
+     - 11.90
+     - 10.96
+     - 10.94
+     - 0.76 %
+   * - 32
+     - 11.97
+     - 11.95
+     - 11.27
+     - 11.23
+     - 1.68 %
+   * - 48
+     - 12.06
+     - 12.03
+     - 11.43
+     - 11.42
+     - 3.22 %
+   * - 64
+     - 12.22
+     - 12.17
+     - 11.42
+     - 11.38
+     - 5.42 %
+   * - 96
+     - 12.55
+     - 12.43
+     - 10.79
+     - 10.76
+     - 11.56 %
+   * - 128
+     - 12.07
+     - 12.03
+     - 9.58
+     - 9.55
+     - 19.28 %
+
+At 6 dB CSPR a floor of 32 to 64 gains about 3 dB over a float
+receiver without a floor, but only 1.2 to 1.4 dB over ``LOG_FLOOR = 1``,
+which already clamps at 1/256 of the mean intensity. The bit-exact chain
+follows the float receiver within 0.05 dB up to a floor of 64. Above 64
+the low-CSPR SNR falls fast, because a tenth of the samples and more are
+clamped. The 2-sps build gains less, 0.36 dB at 64 and 0.62 dB at 96.
+
+To check that the choice holds away from the reference CSPR, we ran the
+same sweep on one seed (``--seeds 48``) with ``--cspr`` set to other
+values:
+
+.. list-table:: Bit-exact SNR change against LOG_FLOOR = 1, one seed (dB)
+   :header-rows: 1
+
+   * - Build and CSPR
+     - 32
+     - 48
+     - 64
+     - 96
+   * - 2-sps, 8 dB
+     - +0.95
+     - +1.31
+     - +1.61
+     - +1.73
+   * - 2-sps, 14 dB
+     - 0.00
+     - 0.00
+     - 0.00
+     - -0.09
+   * - low-CSPR, 4 dB
+     - +1.66
+     - +1.69
+     - +1.53
+     - +0.79
+   * - low-CSPR, 8 dB
+     - +0.37
+     - +0.53
+     - +0.67
+     - +0.47
+   * - low-CSPR, 10 dB
+     - +0.01
+     - +0.06
+     - +0.08
+     - +0.05
+
+We choose 64 for the reset value of ``LOG_FLOOR`` in both builds. It gains
+0.36 dB on the 2-sps reference link and 1.37 dB on the low-CSPR one, where
+48 is better by only 0.04 dB. At every CSPR swept, from 4 to 14 dB, it is
+within 0.26 dB of the best floor of the sweep. A floor of 96 would gain
+another 0.26 dB on the 2-sps reference link but lose 0.6 dB on the
+low-CSPR one. Firmware can lower the floor for links below 6 dB CSPR.

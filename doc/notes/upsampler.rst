@@ -604,3 +604,89 @@ Both runs use ideal half-band filters. With the chosen half-band filters as
 well, the loss against the fully ideal receiver is 0.05 dB at 6 dB CSPR and
 1.31 dB at 10 dB. The 63 constants therefore serve at 4 samples per symbol
 without a redesign, at a cost of 0.21 dB at 10 dB CSPR.
+
+Error budget
+------------
+
+The target tests compare the field at the output of ``bqk_field`` and the
+baseband at the FFE input with the floating-point receiver of the same tap
+counts. We split that error by stage with ``python3
+dv/model/field_budget.py --build lowcspr --floor 1``. The script runs the
+arithmetic of the reconstruction model on the whole reference link
+(16-QAM, 6 dB CSPR, 20 dB SNR, roll-off 0.1, seed 48, 40,000 symbols,
+``LOG_FLOOR`` of 1) and the float receiver stage by stage. Each stage is
+made bit-exact alone, with the float receiver around it, and then the
+chain is made bit-exact from the ADC up to and including that stage. The
+cycle model of the whole reconstruction gives the same field, sample for
+sample, as the chain built this way. Errors are in dB against the power of
+the float field less its mean, or of the float baseband.
+
+.. list-table:: Low-CSPR error against the float receiver (dB)
+   :header-rows: 1
+
+   * - Stage
+     - Field, stage alone
+     - Baseband, stage alone
+     - Field, ADC through stage
+     - Baseband, ADC through stage
+   * - ingress (gain, 12.0 intensity)
+     - -70.8
+     - -78.2
+     - -70.8
+     - -78.2
+   * - interpolator
+     - -52.1
+     - -54.1
+     - -52.1
+     - -54.1
+   * - log and floor
+     - -51.1
+     - -52.8
+     - -50.1
+     - -52.0
+   * - Hilbert FIR
+     - -51.0
+     - -53.4
+     - -48.0
+     - -50.0
+   * - exponential, sine, cosine and field rounding
+     - -42.1
+     - -45.7
+     - -41.2
+     - -44.5
+   * - carrier removal
+     -
+     - -39.6
+     -
+     - -39.0
+   * - NCO
+     -
+     - -43.0
+     -
+     - -38.2
+   * - decimator
+     -
+     - -40.7
+     -
+     - -36.8
+
+The field synthesis sets the field error, through the rounding of I and Q
+to 3.7. The carrier level, which moves by one field LSB as its loop
+dithers, and the decimator set the baseband error. A 25-tap T/2 equalizer
+fitted by least squares gives 9.93 dB on the float baseband and 9.91 dB on
+the bit-exact one.
+
+The float receiver must build its half-band filters by the design rule of
+this note (least squares with unit gain at DC, pass band to 0.05 cycles
+per 2-sps sample for the interpolator and to 0.1375 cycles per 4-sps
+sample for the decimator). The rounded weights of that rule are exactly
+``C_m`` and ``G_k``. A float interpolator of another design turns the
+field error into a measure of the design difference. With a pass band to
+0.2 cycles per 4-sps sample and no DC constraint, which gives the odd
+phase a gain of 1.038 at DC, the bit-exact chain measures -17.9 dB of
+field error and -19.3 dB of baseband error on this link, nearly all of it
+the difference between the two interpolators. With the DC constraint
+added to that pass band it measures -16.3 dB. Equalizer taps trained on
+that float receiver lose 0.21 dB on the bit-exact baseband (9.75 dB
+against 9.96 dB), and taps trained on the float receiver of the design
+rule lose 0.02 dB (9.91 dB against 9.93 dB).
