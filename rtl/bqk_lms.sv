@@ -55,11 +55,14 @@ module bqk_lms
   localparam int unsigned RESET_HOLD = 512;  // valid blocks without tap changes after a soft reset
   localparam int unsigned HOLD_W = $clog2(RESET_HOLD + 1);
   localparam int unsigned HOLD_DELAY = PAD_STAGES + 5;  // i_zc to the update decision
+  localparam int unsigned POWER_LATENCY = 4;  // i_z to the block power
 
   // SETTINGS RESET VALUES
   localparam logic [4:0] STEP_RESET = 5'd10;
-  localparam logic [MSE_W-1:0] ENTER_RESET = 16'h066e;
-  localparam logic [MSE_W-1:0] EXIT_RESET = 16'h1027;
+  localparam logic [MSE_W-1:0] ENTER_RESET = 16'h1456;
+  localparam logic [MSE_W-1:0] EXIT_RESET = 16'h2000;
+  localparam logic [WINDOW_W-1:0] LOW_RESET = 8'h28;
+  localparam logic [WINDOW_W-1:0] HIGH_RESET = 8'h80;
   localparam logic [7:0] THRESH_RESET = 8'd64;
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_RESET = 8'd32;
 
@@ -74,8 +77,8 @@ module bqk_lms
     $error("FFE and phase tracker latencies exceed the LMS loop delay");
   end
 
-  if (CPR_LATENCY < 2) begin : g_cpr_too_short
-    $error("the radius-directed error needs a phase tracker latency of 2 or more");
+  if (CPR_LATENCY < POWER_LATENCY) begin : g_cpr_too_short
+    $error("the block power needs a phase tracker latency of 4 or more");
   end
 
   // SAMPLE SIDE
@@ -201,12 +204,16 @@ module bqk_lms
   logic [1:0] force_r;
   logic [MSE_W-1:0] enter_r;
   logic [MSE_W-1:0] exit_r;
+  logic [WINDOW_W-1:0] low_r;
+  logic [WINDOW_W-1:0] high_r;
   logic guard_en_r;
   logic [7:0] thresh_r;
   logic [HOLDOFF_W-1:0] holdoff_set_r;
   logic [1:0] force_mode;
   logic [MSE_W-1:0] enter_level;
   logic [MSE_W-1:0] exit_level;
+  logic [WINDOW_W-1:0] low_level;
+  logic [WINDOW_W-1:0] high_level;
   logic qam64_r;
   logic block_qam64;
 
@@ -216,6 +223,8 @@ module bqk_lms
       force_r       <= FORCE_AUTO;
       enter_r       <= ENTER_RESET;
       exit_r        <= EXIT_RESET;
+      low_r         <= LOW_RESET;
+      high_r        <= HIGH_RESET;
       guard_en_r    <= 1'b0;
       thresh_r      <= THRESH_RESET;
       holdoff_set_r <= HOLDOFF_RESET;
@@ -229,6 +238,8 @@ module bqk_lms
       force_r <= i_cfg.force_mode;
       enter_r <= i_cfg.mse_enter;
       exit_r <= i_cfg.mse_exit;
+      low_r <= i_cfg.power_low;
+      high_r <= i_cfg.power_high;
       guard_en_r <= i_cfg.guard_en;
       thresh_r <= i_cfg.guard_thresh;
       holdoff_set_r <= (i_cfg.guard_holdoff < HOLDOFF_W'(D_LMS)) ? HOLDOFF_W'(D_LMS)
@@ -240,7 +251,31 @@ module bqk_lms
   assign force_mode  = i_apply ? i_cfg.force_mode : force_r;
   assign enter_level = i_apply ? i_cfg.mse_enter : enter_r;
   assign exit_level  = i_apply ? i_cfg.mse_exit : exit_r;
+  assign low_level   = i_apply ? i_cfg.power_low : low_r;
+  assign high_level  = i_apply ? i_cfg.power_high : high_r;
   assign block_qam64 = i_apply ? i_qam64 : qam64_r;
+
+  // BLOCK POWER
+  logic [BLOCK_POWER_W-1:0] block_power;
+  logic power_below;
+  logic power_inside;
+
+  bqk_lms_block_power #(
+      .LANES(LANES)
+  ) u_block_power (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_soft_rst(i_soft_rst),
+      .i_z_i     (i_z_i),
+      .i_z_q     (i_z_q),
+      .i_valid   (i_valid),
+      .i_qam64   (block_qam64),
+      .i_low     (low_level),
+      .i_high    (high_level),
+      .o_power   (block_power),
+      .o_below   (power_below),
+      .o_inside  (power_inside)
+  );
 
   // MODE SWITCH
   logic dd_r;
@@ -251,7 +286,13 @@ module bqk_lms
     case (force_mode)
       FORCE_RD: dd_nxt = 1'b0;
       FORCE_DD: dd_nxt = 1'b1;
-      default:  dd_nxt = dd_r ? !(i_mse > exit_level) : (i_mse < enter_level);
+      default: begin
+        if (dd_r) begin
+          dd_nxt = !((i_mse > exit_level) || power_below);
+        end else begin
+          dd_nxt = (i_mse < enter_level) && power_inside;
+        end
+      end
     endcase
   end
 
@@ -284,6 +325,7 @@ module bqk_lms
       .i_zc_q   (zc_sel_q),
       .i_theta  (i_theta),
       .i_qam64  (block_qam64),
+      .i_power  (block_power),
       .i_dd_mode(dd_r),
       .o_e_i    (err_i),
       .o_e_q    (err_q)
@@ -564,6 +606,14 @@ module bqk_lms
 
   a_slip_after_shift :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip |-> $past(o_shift_valid, 2));
+
+  a_enter_inside_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      i_valid && !dd_r && !(force_mode inside {FORCE_RD, FORCE_DD}) && !power_inside |=> !dd_r);
+
+  a_leave_below_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      i_valid && dd_r && !(force_mode inside {FORCE_RD, FORCE_DD}) && power_below |=> !dd_r);
 
   a_mode_change_on_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_change |-> $past(i_valid));

@@ -4,20 +4,26 @@ module bqk_lms_error
 #(
     parameter int unsigned ERRORS = 10
 ) (
-    input  logic                           i_clk,
-    input  logic [ ERRORS-1:0][SOFT_W-1:0] i_z_i,      // one cycle ahead of i_zc
-    input  logic [ ERRORS-1:0][SOFT_W-1:0] i_z_q,
-    input  logic [ ERRORS-1:0][SOFT_W-1:0] i_zc_i,
-    input  logic [ ERRORS-1:0][SOFT_W-1:0] i_zc_q,
-    input  logic [PHASE_W-1:0]             i_theta,
-    input  logic                           i_qam64,
-    input  logic                           i_dd_mode,
-    output logic [ ERRORS-1:0][SOFT_W-1:0] o_e_i,      // two cycles after i_zc
-    output logic [ ERRORS-1:0][SOFT_W-1:0] o_e_q
+    input  logic                                 i_clk,
+    input  logic [       ERRORS-1:0][SOFT_W-1:0] i_z_i,      // one cycle ahead of i_zc
+    input  logic [       ERRORS-1:0][SOFT_W-1:0] i_z_q,
+    input  logic [       ERRORS-1:0][SOFT_W-1:0] i_zc_i,
+    input  logic [       ERRORS-1:0][SOFT_W-1:0] i_zc_q,
+    input  logic [      PHASE_W-1:0]             i_theta,
+    input  logic                                 i_qam64,
+    input  logic [BLOCK_POWER_W-1:0]             i_power,    // Pn, with i_zc
+    input  logic                                 i_dd_mode,
+    output logic [       ERRORS-1:0][SOFT_W-1:0] o_e_i,      // two cycles after i_zc
+    output logic [       ERRORS-1:0][SOFT_W-1:0] o_e_q
 );
 
   localparam int unsigned SQ_W = 2 * SOFT_W;  // a^2 + b^2, unsigned
-  localparam int unsigned RADIUS_W = 14;  // R^2 - |z|^2, signed 7.7
+  localparam int unsigned UNIT_SHIFT = 14;  // constellation unit in squares
+  localparam int unsigned COMMON_SHIFT = 1;  // common-scale term weighted by 2
+  localparam int unsigned LEVEL_W = 9;  // R^2 + 2 Es
+  localparam int unsigned DIFF_W = BLOCK_POWER_W + COMMON_SHIFT + 2;  // (R^2 + 2 Es) - 2 Pn - s
+  localparam int unsigned RADIAL_SHIFT = 7;
+  localparam int unsigned RADIUS_W = 14;  // R^2 - |z|^2 + 2 (Es - Pn), signed 7.7
   localparam int unsigned RD_PROD_W = SOFT_W + RADIUS_W;
   localparam int unsigned TRIG_W = 14;  // cosine and sine, signed 1.12
   localparam int unsigned DEC_W = 4;  // decision level, signed
@@ -84,7 +90,7 @@ module bqk_lms_error
 
   function automatic logic [6:0] nearest_ring(input logic [SQ_W-1:0] square, input logic qam64);
     logic [SQ_W-1:0] unit;
-    unit = SQ_W'(1) << 14;
+    unit = SQ_W'(1) << UNIT_SHIFT;
     if (!qam64) begin
       if (square < 6 * unit) return 7'd2;
       if (square < 14 * unit) return 7'd10;
@@ -101,16 +107,20 @@ module bqk_lms_error
     return 7'd98;
   endfunction
 
+  // Common-scale term 2 (Es - Pn) folded into the ring constant
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < ERRORS; i++) begin
-      logic signed [  SQ_W:0] difference;
-      logic signed [SQ_W-7:0] scaled;
-      difference = $signed({1'b0, SQ_W'(nearest_ring(square_r[i], i_qam64)) << 14}) +
-          (SQ_W + 1)'(64) - $signed({1'b0, square_r[i]});
-      scaled = (SQ_W - 6)'(difference >>> 7);
-      if (scaled > (SQ_W - 6)'(2 ** (RADIUS_W - 1) - 1)) begin
+      logic [LEVEL_W-1:0] level;
+      logic signed [DIFF_W-1:0] difference;
+      logic signed [DIFF_W-RADIAL_SHIFT-1:0] scaled;
+      level = LEVEL_W'(nearest_ring(square_r[i], i_qam64)) +
+          (LEVEL_W'(i_qam64 ? ES_QAM64 : ES_QAM16) << COMMON_SHIFT);
+      difference = (DIFF_W'(level) << UNIT_SHIFT) + DIFF_W'(2 ** (RADIAL_SHIFT - 1)) -
+          (DIFF_W'(i_power) << COMMON_SHIFT) - DIFF_W'(square_r[i]);
+      scaled = (DIFF_W - RADIAL_SHIFT)'(difference >>> RADIAL_SHIFT);
+      if (scaled > (DIFF_W - RADIAL_SHIFT)'(2 ** (RADIUS_W - 1) - 1)) begin
         radial_r[i] <= RADIUS_W'(2 ** (RADIUS_W - 1) - 1);
-      end else if (scaled < -$signed((SQ_W - 6)'(2 ** (RADIUS_W - 1)))) begin
+      end else if (scaled < -$signed((DIFF_W - RADIAL_SHIFT)'(2 ** (RADIUS_W - 1)))) begin
         radial_r[i] <= RADIUS_W'(2 ** (RADIUS_W - 1));
       end else begin
         radial_r[i] <= scaled[RADIUS_W-1:0];

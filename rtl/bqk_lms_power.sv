@@ -27,8 +27,8 @@ module bqk_lms_power
   localparam int unsigned FACTOR_W = 13;
   localparam int unsigned MODE_W = 12;
   localparam logic [MODE_W-1:0] MODE_DD = 12'd2048;  // 1024 B, B = 2
-  localparam logic [MODE_W-1:0] MODE_RD16 = 12'd1241;
-  localparam logic [MODE_W-1:0] MODE_RD64 = 12'd1130;
+  localparam logic [MODE_W-1:0] MODE_RD16 = 12'd493;
+  localparam logic [MODE_W-1:0] MODE_RD64 = 12'd462;
   localparam int unsigned POWER_LANES[4] = '{0, 3, 7, 10};
 
   // Reciprocal of 1 + (i + 1/2)/64 in 1.11, rounded half up

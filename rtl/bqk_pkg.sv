@@ -38,6 +38,10 @@ package bqk_pkg;
   localparam int unsigned NOISE_SCALE_W = 20;  // demapper noise scale, see design notes
   localparam int unsigned GUARD_THRESH_MIN = 48;  // 0.75 sample in 2.6
   localparam int unsigned HOLDOFF_W = 8;
+  localparam int unsigned WINDOW_W = 8;  // power window bound, unsigned 2.6 of Es
+  localparam int unsigned ES_QAM16 = 10;  // mean symbol power in constellation units
+  localparam int unsigned ES_QAM64 = 42;
+  localparam int unsigned BLOCK_POWER_W = 24;  // mean |z|^2 of an FFE block, unsigned, LSB 2^-14
   localparam int unsigned D_LMS = 17;  // LMS loop delay in blocks
 
   // APB
@@ -86,6 +90,18 @@ package bqk_pkg;
   localparam logic [1:0] FORCE_RD = 2'd1;
   localparam logic [1:0] FORCE_DD = 2'd2;
 
+  // APB BYTE MERGE
+  function automatic logic [APB_DATA_W-1:0] merge_bytes(input logic [APB_DATA_W-1:0] old_value,
+                                                        input logic [APB_DATA_W-1:0] new_value,
+                                                        input logic [3:0] strobe);
+    logic [APB_DATA_W-1:0] merged;
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      merged[8*byte_index+:8] = strobe[byte_index] ? new_value[8*byte_index+:8]
+                                                   : old_value[8*byte_index+:8];
+    end
+    return merged;
+  endfunction
+
   // SETTINGS, ONE STRUCT PER UNIT
   typedef struct packed {
     logic [DARK_W-1:0] dark_level;
@@ -116,6 +132,8 @@ package bqk_pkg;
     logic                 guard_en;
     logic [MSE_W-1:0]     mse_enter;
     logic [MSE_W-1:0]     mse_exit;
+    logic [WINDOW_W-1:0]  power_high;
+    logic [WINDOW_W-1:0]  power_low;
     logic [7:0]           guard_thresh;
     logic [HOLDOFF_W-1:0] guard_holdoff;
   } lms_cfg_t;

@@ -72,21 +72,6 @@ module bqk_regs
   localparam word_addr_t ADDR_STATUS = word_addr_t'(12'h010 >> 2);
   localparam word_addr_t ADDR_IRQ_STATUS = word_addr_t'(12'h014 >> 2);
   localparam word_addr_t ADDR_IRQ_ENABLE = word_addr_t'(12'h018 >> 2);
-  localparam word_addr_t ADDR_AGC_CTRL = word_addr_t'(12'h100 >> 2);
-  localparam word_addr_t ADDR_AGC_GAIN_SET = word_addr_t'(12'h104 >> 2);
-  localparam word_addr_t ADDR_DARK_LEVEL = word_addr_t'(12'h108 >> 2);
-  localparam word_addr_t ADDR_LOG_FLOOR = word_addr_t'(12'h10C >> 2);
-  localparam word_addr_t ADDR_CARRIER_CTRL = word_addr_t'(12'h110 >> 2);
-  localparam word_addr_t ADDR_CARRIER_SET = word_addr_t'(12'h114 >> 2);
-  localparam word_addr_t ADDR_NCO_FREQ = word_addr_t'(12'h118 >> 2);
-  localparam word_addr_t ADDR_FFE_CTRL = word_addr_t'(12'h120 >> 2);
-  localparam word_addr_t ADDR_LMS_CTRL = word_addr_t'(12'h130 >> 2);
-  localparam word_addr_t ADDR_LMS_MSE_ENTER = word_addr_t'(12'h134 >> 2);
-  localparam word_addr_t ADDR_LMS_MSE_EXIT = word_addr_t'(12'h138 >> 2);
-  localparam word_addr_t ADDR_GUARD_CTRL = word_addr_t'(12'h13C >> 2);
-  localparam word_addr_t ADDR_CPR_CTRL = word_addr_t'(12'h140 >> 2);
-  localparam word_addr_t ADDR_DEMAP_CTRL = word_addr_t'(12'h144 >> 2);
-  localparam word_addr_t ADDR_MSE_CTRL = word_addr_t'(12'h148 >> 2);
   localparam word_addr_t ADDR_TAP_INDEX = word_addr_t'(12'h200 >> 2);
   localparam word_addr_t ADDR_TAP_WDATA = word_addr_t'(12'h204 >> 2);
   localparam word_addr_t ADDR_SNAP_INDEX = word_addr_t'(12'h210 >> 2);
@@ -110,62 +95,10 @@ module bqk_regs
   localparam int unsigned TAP_BANK_BIT = 8;
   localparam int unsigned SNAP_ENTRIES = FFE_TAPS + 1;
 
-  // Write clamps
-  localparam logic [INT_W-1:0] FLOOR_MIN = INT_W'(1);
-  localparam logic [INT_W-1:0] FLOOR_MAX = INT_W'((1 << (INT_W - 1)) - 1);
-  localparam logic [HOLDOFF_W-1:0] HOLDOFF_MIN = HOLDOFF_W'(D_LMS);
-  localparam logic [3:0] AGC_SHIFT_MIN = 4'd3;  // smallest stable gain loop shift
-  localparam logic [3:0] CARRIER_SHIFT_MIN = 4'd2;  // smallest stable carrier loop shift
-  localparam logic [3:0] KP_SHIFT_MIN = 4'd3;  // smallest stable phase loop shifts
-  localparam logic [4:0] KI_SHIFT_MIN = 5'd8;
-  localparam logic [4:0] KI_SHIFT_ABOVE_KP = 5'd4;
-
-  // RESET VALUES
-  localparam cfg_t CFG_RESET = '{
-      agc: '{
-          dark_level: '0,
-          gain_set: GAIN_W'(12'h100),
-          loop_shift: 4'd9,
-          use_set: 1'b0,
-          freeze: 1'b0
-      },
-      log: '{floor_level: INT_W'(1)},
-      carrier: '{level_set: '0, loop_shift: 4'd7, use_set: 1'b0, freeze: 1'b0},
-      nco: '{freq: '0},
-      ffe: '{bank_sel: 1'b0},
-      lms: '{
-          step_k: 5'd10,
-          leak_shift: 5'd0,
-          freeze: 1'b0,
-          force_mode: FORCE_AUTO,
-          guard_en: 1'b0,
-          mse_enter: MSE_W'(16'h066e),
-          mse_exit: MSE_W'(16'h1027),
-          guard_thresh: 8'h40,
-          guard_holdoff: HOLDOFF_W'(8'h20)
-      },
-      cpr: '{kp_shift: 4'd4, ki_shift: 5'd10},
-      demap: '{qam64: 1'b0, rotation: 2'd0},
-      mse: '{avg_shift: 4'd6}
-  };
-
-  function automatic logic [APB_DATA_W-1:0] merge_bytes(input logic [APB_DATA_W-1:0] old_value,
-                                                        input logic [APB_DATA_W-1:0] new_value,
-                                                        input logic [3:0] strobe);
-    logic [APB_DATA_W-1:0] merged;
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      merged[8*byte_index+:8] = strobe[byte_index] ? new_value[8*byte_index+:8]
-                                                   : old_value[8*byte_index+:8];
-    end
-    return merged;
-  endfunction
-
   // STATE
   logic pready_r;
   logic soft_rst_r;
-  cfg_t shadow_r;
-  cfg_t shadow_nxt;
-  cfg_t pending_r;
+  cfg_t pending;
   logic apply_r;
   logic apply_busy_r;
   logic snap_busy_r;
@@ -192,26 +125,10 @@ module bqk_regs
   logic write_ok;
   logic [APB_DATA_W-1:0] read_value;
 
-  logic [APB_DATA_W-1:0] image_agc_ctrl;
-  logic [APB_DATA_W-1:0] image_agc_gain_set;
-  logic [APB_DATA_W-1:0] image_dark_level;
-  logic [APB_DATA_W-1:0] image_log_floor;
-  logic [APB_DATA_W-1:0] image_carrier_ctrl;
-  logic [APB_DATA_W-1:0] image_carrier_set;
-  logic [APB_DATA_W-1:0] image_nco_freq;
-  logic [APB_DATA_W-1:0] image_ffe_ctrl;
-  logic [APB_DATA_W-1:0] image_lms_ctrl;
-  logic [APB_DATA_W-1:0] image_lms_mse_enter;
-  logic [APB_DATA_W-1:0] image_lms_mse_exit;
-  logic [APB_DATA_W-1:0] image_guard_ctrl;
-  logic [APB_DATA_W-1:0] image_cpr_ctrl;
-  logic [APB_DATA_W-1:0] image_demap_ctrl;
-  logic [APB_DATA_W-1:0] image_mse_ctrl;
   logic [APB_DATA_W-1:0] image_tap_index;
   logic [APB_DATA_W-1:0] image_status;
-  logic [APB_DATA_W-1:0] write_data;
-  logic [           3:0] kp_shift_clamped;
-  logic [           4:0] ki_shift_floor;
+  logic                  shadow_hit;
+  logic [APB_DATA_W-1:0] shadow_value;
 
   logic cmd_write;
   logic apply_request;
@@ -246,12 +163,8 @@ module bqk_regs
       ADDR_DROP_COUNT, ADDR_SLIP_COUNT, ADDR_MODE_CHANGE_COUNT: read_only = 1'b1;
       ADDR_AGC_GAIN, ADDR_CARRIER_EST, ADDR_MSE, ADDR_SNR_DB, ADDR_CPR_PHASE: read_only = 1'b1;
       ADDR_CTRL, ADDR_CMD, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE: read_only = 1'b0;
-      ADDR_AGC_CTRL, ADDR_AGC_GAIN_SET, ADDR_DARK_LEVEL, ADDR_LOG_FLOOR: read_only = 1'b0;
-      ADDR_CARRIER_CTRL, ADDR_CARRIER_SET, ADDR_NCO_FREQ, ADDR_FFE_CTRL: read_only = 1'b0;
-      ADDR_LMS_CTRL, ADDR_LMS_MSE_ENTER, ADDR_LMS_MSE_EXIT, ADDR_GUARD_CTRL: read_only = 1'b0;
-      ADDR_CPR_CTRL, ADDR_DEMAP_CTRL, ADDR_MSE_CTRL: read_only = 1'b0;
       ADDR_TAP_INDEX, ADDR_TAP_WDATA, ADDR_SNAP_INDEX: read_only = 1'b0;
-      default: mapped = 1'b0;
+      default: mapped = shadow_hit;
     endcase
   end
 
@@ -266,50 +179,8 @@ module bqk_regs
   assign o_pslverr = error;
   assign o_prdata = (read_access && !error) ? read_value : '0;
 
-  // SHADOW IMAGES
+  // LOCAL IMAGES
   always_comb begin
-    image_agc_ctrl = '0;
-    image_agc_ctrl[0] = shadow_r.agc.freeze;
-    image_agc_ctrl[1] = shadow_r.agc.use_set;
-    image_agc_ctrl[7:4] = shadow_r.agc.loop_shift;
-
-    image_agc_gain_set = APB_DATA_W'(shadow_r.agc.gain_set);
-    image_dark_level = APB_DATA_W'(shadow_r.agc.dark_level);
-    image_log_floor = APB_DATA_W'(shadow_r.log.floor_level);
-
-    image_carrier_ctrl = '0;
-    image_carrier_ctrl[0] = shadow_r.carrier.freeze;
-    image_carrier_ctrl[1] = shadow_r.carrier.use_set;
-    image_carrier_ctrl[7:4] = shadow_r.carrier.loop_shift;
-
-    image_carrier_set = APB_DATA_W'(unsigned'(shadow_r.carrier.level_set));
-    image_nco_freq = APB_DATA_W'(shadow_r.nco.freq);
-    image_ffe_ctrl = APB_DATA_W'(shadow_r.ffe.bank_sel);
-
-    image_lms_ctrl = '0;
-    image_lms_ctrl[4:0] = shadow_r.lms.step_k;
-    image_lms_ctrl[8] = shadow_r.lms.freeze;
-    image_lms_ctrl[10:9] = shadow_r.lms.force_mode;
-    image_lms_ctrl[12] = shadow_r.lms.guard_en;
-    image_lms_ctrl[20:16] = shadow_r.lms.leak_shift;
-
-    image_lms_mse_enter = APB_DATA_W'(shadow_r.lms.mse_enter);
-    image_lms_mse_exit = APB_DATA_W'(shadow_r.lms.mse_exit);
-
-    image_guard_ctrl = '0;
-    image_guard_ctrl[7:0] = shadow_r.lms.guard_thresh;
-    image_guard_ctrl[23:16] = shadow_r.lms.guard_holdoff;
-
-    image_cpr_ctrl = '0;
-    image_cpr_ctrl[3:0] = shadow_r.cpr.kp_shift;
-    image_cpr_ctrl[12:8] = shadow_r.cpr.ki_shift;
-
-    image_demap_ctrl = '0;
-    image_demap_ctrl[0] = shadow_r.demap.qam64;
-    image_demap_ctrl[9:8] = shadow_r.demap.rotation;
-
-    image_mse_ctrl = APB_DATA_W'(shadow_r.mse.avg_shift);
-
     image_tap_index = '0;
     image_tap_index[TAP_INDEX_W-1:0] = tap_index_r;
     image_tap_index[TAP_BANK_BIT] = tap_bank_r;
@@ -332,21 +203,6 @@ module bqk_regs
       ADDR_STATUS: read_value = image_status;
       ADDR_IRQ_STATUS: read_value = APB_DATA_W'(irq_status_r);
       ADDR_IRQ_ENABLE: read_value = APB_DATA_W'(irq_enable_r);
-      ADDR_AGC_CTRL: read_value = image_agc_ctrl;
-      ADDR_AGC_GAIN_SET: read_value = image_agc_gain_set;
-      ADDR_DARK_LEVEL: read_value = image_dark_level;
-      ADDR_LOG_FLOOR: read_value = image_log_floor;
-      ADDR_CARRIER_CTRL: read_value = image_carrier_ctrl;
-      ADDR_CARRIER_SET: read_value = image_carrier_set;
-      ADDR_NCO_FREQ: read_value = image_nco_freq;
-      ADDR_FFE_CTRL: read_value = image_ffe_ctrl;
-      ADDR_LMS_CTRL: read_value = image_lms_ctrl;
-      ADDR_LMS_MSE_ENTER: read_value = image_lms_mse_enter;
-      ADDR_LMS_MSE_EXIT: read_value = image_lms_mse_exit;
-      ADDR_GUARD_CTRL: read_value = image_guard_ctrl;
-      ADDR_CPR_CTRL: read_value = image_cpr_ctrl;
-      ADDR_DEMAP_CTRL: read_value = image_demap_ctrl;
-      ADDR_MSE_CTRL: read_value = image_mse_ctrl;
       ADDR_TAP_INDEX: read_value = image_tap_index;
       ADDR_SNAP_INDEX: read_value = APB_DATA_W'(snap_index_r);
       ADDR_SNAP_DATA: begin
@@ -365,132 +221,23 @@ module bqk_regs
       ADDR_MSE: read_value = APB_DATA_W'(i_mse);
       ADDR_SNR_DB: read_value = APB_DATA_W'(i_snr_db);
       ADDR_CPR_PHASE: read_value = APB_DATA_W'(i_cpr_phase);
-      default: read_value = '0;
+      default: read_value = shadow_value;
     endcase
   end
 
-  // SHADOW WRITES
-  always_comb begin
-    shadow_nxt = shadow_r;
-    write_data = '0;
-    kp_shift_clamped = '0;
-    ki_shift_floor = '0;
-
-    if (write_ok) begin
-      unique case (word_addr)
-        ADDR_AGC_CTRL: begin
-          write_data = merge_bytes(image_agc_ctrl, i_pwdata, i_pstrb);
-          shadow_nxt.agc.freeze = write_data[0];
-          shadow_nxt.agc.use_set = write_data[1];
-          if (write_data[7:4] < AGC_SHIFT_MIN) begin
-            shadow_nxt.agc.loop_shift = AGC_SHIFT_MIN;
-          end else begin
-            shadow_nxt.agc.loop_shift = write_data[7:4];
-          end
-        end
-        ADDR_AGC_GAIN_SET: begin
-          write_data = merge_bytes(image_agc_gain_set, i_pwdata, i_pstrb);
-          shadow_nxt.agc.gain_set = write_data[GAIN_W-1:0];
-        end
-        ADDR_DARK_LEVEL: begin
-          write_data = merge_bytes(image_dark_level, i_pwdata, i_pstrb);
-          shadow_nxt.agc.dark_level = write_data[DARK_W-1:0];
-        end
-        ADDR_LOG_FLOOR: begin
-          write_data = merge_bytes(image_log_floor, i_pwdata, i_pstrb);
-          if (write_data[INT_W-1:0] < FLOOR_MIN) begin
-            shadow_nxt.log.floor_level = FLOOR_MIN;
-          end else if (write_data[INT_W-1:0] > FLOOR_MAX) begin
-            shadow_nxt.log.floor_level = FLOOR_MAX;
-          end else begin
-            shadow_nxt.log.floor_level = write_data[INT_W-1:0];
-          end
-        end
-        ADDR_CARRIER_CTRL: begin
-          write_data = merge_bytes(image_carrier_ctrl, i_pwdata, i_pstrb);
-          shadow_nxt.carrier.freeze = write_data[0];
-          shadow_nxt.carrier.use_set = write_data[1];
-          if (write_data[7:4] < CARRIER_SHIFT_MIN) begin
-            shadow_nxt.carrier.loop_shift = CARRIER_SHIFT_MIN;
-          end else begin
-            shadow_nxt.carrier.loop_shift = write_data[7:4];
-          end
-        end
-        ADDR_CARRIER_SET: begin
-          write_data = merge_bytes(image_carrier_set, i_pwdata, i_pstrb);
-          shadow_nxt.carrier.level_set = write_data[FIELD_W-1:0];
-        end
-        ADDR_NCO_FREQ: begin
-          write_data = merge_bytes(image_nco_freq, i_pwdata, i_pstrb);
-          shadow_nxt.nco.freq = write_data[NCO_W-1:0];
-        end
-        ADDR_FFE_CTRL: begin
-          write_data = merge_bytes(image_ffe_ctrl, i_pwdata, i_pstrb);
-          shadow_nxt.ffe.bank_sel = write_data[0];
-        end
-        ADDR_LMS_CTRL: begin
-          write_data = merge_bytes(image_lms_ctrl, i_pwdata, i_pstrb);
-          if (write_data[4:0] < 5'(STEP_K_MIN)) begin
-            shadow_nxt.lms.step_k = 5'(STEP_K_MIN);
-          end else if (write_data[4:0] > 5'(STEP_K_MAX)) begin
-            shadow_nxt.lms.step_k = 5'(STEP_K_MAX);
-          end else begin
-            shadow_nxt.lms.step_k = write_data[4:0];
-          end
-          shadow_nxt.lms.freeze = write_data[8];
-          shadow_nxt.lms.force_mode = write_data[10:9];
-          shadow_nxt.lms.guard_en = write_data[12];
-          shadow_nxt.lms.leak_shift = write_data[20:16];
-        end
-        ADDR_LMS_MSE_ENTER: begin
-          write_data = merge_bytes(image_lms_mse_enter, i_pwdata, i_pstrb);
-          shadow_nxt.lms.mse_enter = write_data[MSE_W-1:0];
-        end
-        ADDR_LMS_MSE_EXIT: begin
-          write_data = merge_bytes(image_lms_mse_exit, i_pwdata, i_pstrb);
-          shadow_nxt.lms.mse_exit = write_data[MSE_W-1:0];
-        end
-        ADDR_GUARD_CTRL: begin
-          write_data = merge_bytes(image_guard_ctrl, i_pwdata, i_pstrb);
-          if (write_data[7:0] < 8'(GUARD_THRESH_MIN)) begin
-            shadow_nxt.lms.guard_thresh = 8'(GUARD_THRESH_MIN);
-          end else begin
-            shadow_nxt.lms.guard_thresh = write_data[7:0];
-          end
-          if (write_data[16+:HOLDOFF_W] < HOLDOFF_MIN) begin
-            shadow_nxt.lms.guard_holdoff = HOLDOFF_MIN;
-          end else begin
-            shadow_nxt.lms.guard_holdoff = write_data[16+:HOLDOFF_W];
-          end
-        end
-        ADDR_CPR_CTRL: begin
-          write_data = merge_bytes(image_cpr_ctrl, i_pwdata, i_pstrb);
-          kp_shift_clamped = (write_data[3:0] < KP_SHIFT_MIN) ? KP_SHIFT_MIN : write_data[3:0];
-          ki_shift_floor = 5'(kp_shift_clamped) + KI_SHIFT_ABOVE_KP;
-          if (ki_shift_floor < KI_SHIFT_MIN) begin
-            ki_shift_floor = KI_SHIFT_MIN;
-          end
-          shadow_nxt.cpr.kp_shift = kp_shift_clamped;
-          if (write_data[12:8] < ki_shift_floor) begin
-            shadow_nxt.cpr.ki_shift = ki_shift_floor;
-          end else begin
-            shadow_nxt.cpr.ki_shift = write_data[12:8];
-          end
-        end
-        ADDR_DEMAP_CTRL: begin
-          write_data = merge_bytes(image_demap_ctrl, i_pwdata, i_pstrb);
-          shadow_nxt.demap.qam64 = write_data[0];
-          shadow_nxt.demap.rotation = write_data[9:8];
-        end
-        ADDR_MSE_CTRL: begin
-          write_data = merge_bytes(image_mse_ctrl, i_pwdata, i_pstrb);
-          shadow_nxt.mse.avg_shift = write_data[3:0];
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
+  // SHADOW AND PENDING SET
+  bqk_regs_shadow u_shadow (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_word_addr (word_addr),
+      .i_write     (write_ok),
+      .i_wdata     (i_pwdata),
+      .i_strobe    (i_pstrb),
+      .i_apply     (apply_accept),
+      .o_hit       (shadow_hit),
+      .o_read_value(shadow_value),
+      .o_pending   (pending)
+  );
 
   // COMMANDS
   assign cmd_write = write_ok && (word_addr == ADDR_CMD) && i_pstrb[0];
@@ -532,8 +279,6 @@ module bqk_regs
     if (!i_rst_n) begin
       pready_r <= 1'b0;
       soft_rst_r <= 1'b0;
-      shadow_r <= CFG_RESET;
-      pending_r <= CFG_RESET;
       apply_r <= 1'b0;
       apply_busy_r <= 1'b0;
       snap_busy_r <= 1'b0;
@@ -547,7 +292,6 @@ module bqk_regs
       snap_index_r <= '0;
     end else begin
       pready_r <= 1'b1;
-      shadow_r <= shadow_nxt;
       irq_status_r <= irq_status_nxt;
       irq_enable_r <= irq_enable_nxt;
       irq_r <= |(irq_status_nxt & irq_enable_nxt);
@@ -558,9 +302,8 @@ module bqk_regs
         soft_rst_r <= i_pwdata[0];
       end
 
-      // Apply tag and pending set
+      // Apply tag
       if (apply_accept) begin
-        pending_r <= shadow_r;
         apply_busy_r <= 1'b1;
       end else if (i_apply_done) begin
         apply_busy_r <= 1'b0;
@@ -616,7 +359,7 @@ module bqk_regs
   // OUTPUTS
   assign o_soft_rst = soft_rst_r;
   assign o_apply = apply_r;
-  assign o_cfg = pending_r;
+  assign o_cfg = pending;
   assign o_tap_wr = tap_wr_r;
   assign o_tap_bank = tap_bank_r;
   assign o_tap_index = tap_index_r;
@@ -627,11 +370,6 @@ module bqk_regs
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  initial begin
-    assert (D_LMS <= 8'h20 && D_LMS < (1 << HOLDOFF_W))
-    else $error("bqk_regs: D_LMS above the HOLDOFF reset value");
-  end
-
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready)
   else $error("bqk_regs: PREADY high in reset");
 
@@ -659,7 +397,7 @@ module bqk_regs
   assert property (o_apply |-> apply_busy_r)
   else $error("bqk_regs: apply tag without APPLY_BUSY");
 
-  assert property (apply_busy_r && !apply_accept ##1 apply_busy_r |-> $stable(pending_r))
+  assert property (apply_busy_r && !apply_accept ##1 apply_busy_r |-> $stable(pending))
   else $error("bqk_regs: pending set changed while busy");
 
   assert property (i_apply_done |-> apply_busy_r)
@@ -672,27 +410,6 @@ module bqk_regs
   // Tap writes
   assert property (o_tap_wr |-> (o_tap_bank != i_active_bank) && (o_tap_index <= TAP_INDEX_W'(TAP_INDEX_P)))
   else $error("bqk_regs: tap write to the active bank or past the last index");
-
-  // Stored fields inside their limits
-  assert property (shadow_r.lms.step_k inside {[5'(STEP_K_MIN) : 5'(STEP_K_MAX)]})
-  else $error("bqk_regs: STEP_K out of range");
-
-  assert property (shadow_r.lms.guard_thresh >= 8'(GUARD_THRESH_MIN))
-  else $error("bqk_regs: THRESH below its minimum");
-
-  assert property (shadow_r.lms.guard_holdoff >= HOLDOFF_MIN)
-  else $error("bqk_regs: HOLDOFF below D_LMS");
-
-  assert property (shadow_r.log.floor_level inside {[FLOOR_MIN : FLOOR_MAX]})
-  else $error("bqk_regs: LOG_FLOOR out of range");
-
-  assert property (shadow_r.agc.loop_shift >= AGC_SHIFT_MIN &&
-                   shadow_r.carrier.loop_shift >= CARRIER_SHIFT_MIN)
-  else $error("bqk_regs: LOOP_SHIFT below its minimum");
-
-  assert property (shadow_r.cpr.kp_shift >= KP_SHIFT_MIN && shadow_r.cpr.ki_shift >= KI_SHIFT_MIN &&
-                   shadow_r.cpr.ki_shift >= 5'(shadow_r.cpr.kp_shift) + KI_SHIFT_ABOVE_KP)
-  else $error("bqk_regs: CPR_CTRL outside the stable region");
 
   // Interrupt output follows status and enable
   assert property (o_irq == |(irq_status_r & irq_enable_r))

@@ -26,6 +26,7 @@
 #define BQK_CPR_CTRL             0x140u
 #define BQK_DEMAP_CTRL           0x144u
 #define BQK_MSE_CTRL             0x148u
+#define BQK_LMS_POWER_WINDOW     0x14Cu
 #define BQK_TAP_INDEX            0x200u
 #define BQK_TAP_WDATA            0x204u
 #define BQK_SNAP_INDEX           0x210u
@@ -49,11 +50,12 @@
 #define BQK_LOG_FLOOR_RESET      0x00000001u
 #define BQK_CARRIER_CTRL_RESET   0x00000070u
 #define BQK_LMS_CTRL_RESET       0x0000000Au
-#define BQK_LMS_MSE_ENTER_RESET  0x0000066Eu
-#define BQK_LMS_MSE_EXIT_RESET   0x00001027u
+#define BQK_LMS_MSE_ENTER_RESET  0x00001456u
+#define BQK_LMS_MSE_EXIT_RESET   0x00002000u
 #define BQK_GUARD_CTRL_RESET     0x00200040u
 #define BQK_CPR_CTRL_RESET       0x00000A04u
 #define BQK_MSE_CTRL_RESET       0x00000006u
+#define BQK_LMS_POWER_WINDOW_RESET 0x00008028u
 #define BQK_AGC_GAIN_RESET       0x00000100u
 #define BQK_MSE_RESET            0x0000FFFFu
 
@@ -166,6 +168,12 @@
 /* LMS_MSE_ENTER, LMS_MSE_EXIT and MSE */
 #define BQK_MSE_VALUE_SHIFT           0u
 #define BQK_MSE_VALUE_MASK            0x0000FFFFu
+
+/* LMS_POWER_WINDOW, unsigned 2.6 multiples of the mean symbol power */
+#define BQK_LMS_POWER_WINDOW_LOW_SHIFT  0u
+#define BQK_LMS_POWER_WINDOW_LOW_MASK   0x000000FFu
+#define BQK_LMS_POWER_WINDOW_HIGH_SHIFT 8u
+#define BQK_LMS_POWER_WINDOW_HIGH_MASK  0x0000FF00u
 
 /* GUARD_CTRL */
 #define BQK_GUARD_CTRL_THRESH_SHIFT   0u

@@ -5,7 +5,8 @@ Registers
 map in the interface specification, the shadow and pending settings, the
 apply tag source, the interrupt status and the event counters. It also
 drives the tap write port of the tap bank and starts the tap snapshot. The
-counters sit in ``bqk_regs_counters``.
+shadow and pending settings, with their write clamps and read images, sit
+in ``bqk_regs_shadow`` and the counters in ``bqk_regs_counters``.
 
 Unit boundary
 -------------

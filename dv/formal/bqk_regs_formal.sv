@@ -44,7 +44,12 @@ module bqk_regs_formal
   localparam logic [APB_ADDR_W-1:0] ADDR_CMD = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h010;
   localparam logic [APB_ADDR_W-1:0] ADDR_NCO_FREQ = 12'h118;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LMS_POWER_WINDOW = 12'h14C;
   localparam logic [APB_ADDR_W-1:0] ADDR_CLIP_COUNT = 12'h300;
+
+  // POWER WINDOW, 16 BITS STORED AS WRITTEN
+  localparam int unsigned WINDOW_BITS = 2 * WINDOW_W;
+  localparam logic [WINDOW_BITS-1:0] WINDOW_RESET = 16'h8028;
 
   // COUNTERS IN REGISTER MAP ORDER
   localparam int unsigned COUNTERS = 6;
@@ -134,6 +139,9 @@ module bqk_regs_formal
   logic [NCO_W-1:0] nco_shadow;
   logic [NCO_W-1:0] nco_pending;
   logic [NCO_W-1:0] nco_merged;
+  logic [WINDOW_BITS-1:0] window_shadow;
+  logic [WINDOW_BITS-1:0] window_pending;
+  logic [WINDOW_BITS-1:0] window_merged;
   logic [COUNTERS-1:0][COUNT_W-1:0] count_model;
 
   // APB DECODE
@@ -142,6 +150,8 @@ module bqk_regs_formal
   logic             apply_accept;
   logic             ctrl_write;
   logic             nco_write;
+  logic             window_write;
+  logic             window_read;
   logic             status_read;
   logic             clear_request;
   logic             count_read;
@@ -179,6 +189,8 @@ module bqk_regs_formal
   assign apply_accept = apply_request && !busy;
   assign ctrl_write = access && i_pwrite && word_is(i_paddr, ADDR_CTRL) && i_pstrb[0];
   assign nco_write = access && i_pwrite && word_is(i_paddr, ADDR_NCO_FREQ);
+  assign window_write = access && i_pwrite && word_is(i_paddr, ADDR_LMS_POWER_WINDOW);
+  assign window_read = access && !i_pwrite && word_is(i_paddr, ADDR_LMS_POWER_WINDOW);
   assign status_read = access && !i_pwrite && word_is(i_paddr, ADDR_STATUS);
   assign clear_request = access && i_pwrite && word_is(
       i_paddr, ADDR_CMD
@@ -193,6 +205,10 @@ module bqk_regs_formal
       nco_merged[8*byte_index+:8] = i_pstrb[byte_index] ? i_pwdata[8*byte_index+:8]
                                                         : nco_shadow[8*byte_index+:8];
     end
+    for (int byte_index = 0; byte_index < WINDOW_BITS / 8; byte_index++) begin
+      window_merged[8*byte_index+:8] = i_pstrb[byte_index] ? i_pwdata[8*byte_index+:8]
+                                                           : window_shadow[8*byte_index+:8];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -204,6 +220,8 @@ module bqk_regs_formal
       soft_reset <= 1'b0;
       nco_shadow <= '0;
       nco_pending <= '0;
+      window_shadow <= WINDOW_RESET;
+      window_pending <= WINDOW_RESET;
       count_model <= '0;
     end else begin
       ready <= 1'b1;
@@ -211,6 +229,7 @@ module bqk_regs_formal
       if (apply_accept) begin
         busy <= 1'b1;
         nco_pending <= nco_shadow;
+        window_pending <= window_shadow;
       end else if (i_apply_done) begin
         busy <= 1'b0;
       end
@@ -224,6 +243,9 @@ module bqk_regs_formal
       end
       if (nco_write) begin
         nco_shadow <= nco_merged;
+      end
+      if (window_write) begin
+        window_shadow <= window_merged;
       end
       for (int counter = 0; counter < COUNTERS; counter++) begin
         count_model[counter] <= count_rule(count_model[counter], increment[counter], clear_request);
@@ -275,6 +297,10 @@ module bqk_regs_formal
         regs_tag : assert (apply == tag);
         regs_soft_rst : assert (soft_rst == soft_reset);
         regs_pending_copy : assert (cfg.nco.freq == nco_pending);
+        regs_window_pending : assert ({cfg.lms.power_high, cfg.lms.power_low} == window_pending);
+      end
+      if (window_read) begin
+        regs_window_read : assert (prdata == APB_DATA_W'(window_shadow) && !pslverr);
       end
       if (status_read) begin
         regs_busy_read : assert (prdata[0] == busy && !pslverr);
@@ -312,6 +338,7 @@ module bqk_regs_formal
       cover_done_in_soft_rst : cover (i_apply_done && soft_rst && busy);
       cover_ignored_on_done : cover (apply_request && busy && i_apply_done);
       cover_soft_rst_mid_apply : cover (ctrl_write && i_pwdata[0] && in_flight);
+      cover_window_inverted : cover (apply_accept && window_shadow[7:0] > window_shadow[15:8]);
     end
   end
 
@@ -320,7 +347,9 @@ module bqk_regs_formal
     if (started && i_rst_n) begin
       lemma_busy : assert (dut.apply_busy_r == busy);
       lemma_ready : assert (dut.pready_r == ready);
-      lemma_shadow : assert (dut.shadow_r.nco.freq == nco_shadow);
+      lemma_shadow : assert (dut.u_shadow.shadow_r.nco.freq == nco_shadow);
+      lemma_window : assert ({dut.u_shadow.shadow_r.lms.power_high,
+                              dut.u_shadow.shadow_r.lms.power_low} == window_shadow);
       lemma_flight : assert (!(tag && in_flight) && (!in_flight || busy) && (!tag || busy));
       lemma_count : assert (count == count_model);
     end
@@ -353,6 +382,14 @@ module bqk_regs_formal
   regs_pending_copy :
   assert property (disable iff (!i_rst_n) apply_accept |=> cfg.nco.freq == $past(nco_shadow))
   else $error("formal regs: pending NCO word is not the shadow of the APPLY cycle");
+
+  regs_window_pending :
+  assert property (disable iff (!i_rst_n) {cfg.lms.power_high, cfg.lms.power_low} == window_pending)
+  else $error("formal regs: pending power window is not the shadow of the last APPLY");
+
+  regs_window_read :
+  assert property (window_read |-> prdata == APB_DATA_W'(window_shadow) && !pslverr)
+  else $error("formal regs: LMS_POWER_WINDOW read disagrees with the written value");
 
   regs_busy_read :
   assert property (status_read |-> prdata[0] == busy && !pslverr)

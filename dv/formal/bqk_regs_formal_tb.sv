@@ -95,6 +95,7 @@ module bqk_regs_formal_tb;
   int unsigned held_at_maximum = 0;
   int unsigned cleared_at_maximum = 0;
   int unsigned maximum_reads = 0;
+  int unsigned window_reads = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -104,6 +105,7 @@ module bqk_regs_formal_tb;
       done_in_soft_rst <= done_in_soft_rst + int'(apply_done && harness.soft_rst);
       busy_reads <= busy_reads + int'(harness.status_read && harness.busy);
       maximum_reads <= maximum_reads + int'(harness.count_read && harness.prdata == '1);
+      window_reads <= window_reads + int'(harness.window_read);
       for (int counter = 0; counter < COUNTERS; counter++) begin
         if (harness.count[counter] == '1 && harness.increment[counter] != '0) begin
           if (harness.clear_request) begin
@@ -185,7 +187,7 @@ module bqk_regs_formal_tb;
         2: transfer(1'b1, 12'h008, 32'(chance(50)), 4'hF);
         3, 4: transfer(1'b0, 12'h010, '0, '0);
         5: transfer(1'b1, 12'h118, $urandom, 4'($urandom));
-        6: transfer(chance(50), 12'h118, $urandom, 4'hF);
+        6: transfer(chance(50), chance(50) ? 12'h118 : 12'h14C, $urandom, 4'($urandom));
         default: begin
           if (chance(50)) begin
             transfer(1'b0, 12'h300 + 12'(4 * ($urandom % COUNTERS)), '0, '0);
@@ -209,12 +211,12 @@ module bqk_regs_formal_tb;
     end
 
     $display(
-        "formal regs testbench: %0d applies, %0d ignored, %0d in soft reset, %0d returned in soft reset, %0d busy reads, %0d events held at the maximum, %0d clears at the maximum, %0d reads of a maximum",
+        "formal regs testbench: %0d applies, %0d ignored, %0d in soft reset, %0d returned in soft reset, %0d busy reads, %0d events held at the maximum, %0d clears at the maximum, %0d reads of a maximum, %0d power window reads",
         accepted, ignored, accepted_in_soft_rst, done_in_soft_rst, busy_reads, held_at_maximum,
-        cleared_at_maximum, maximum_reads);
+        cleared_at_maximum, maximum_reads, window_reads);
     if (accepted == 0 || ignored == 0 || accepted_in_soft_rst == 0 || done_in_soft_rst == 0
         || busy_reads == 0 || held_at_maximum == 0 || cleared_at_maximum == 0
-        || maximum_reads == 0) begin
+        || maximum_reads == 0 || window_reads == 0) begin
       $error("formal regs testbench: stimulus missed an event class");
     end
     $finish;

@@ -1,5 +1,6 @@
 rtl/bqk_pkg.sv
 rtl/bqk_regs_counters.sv
+rtl/bqk_regs_shadow.sv
 rtl/bqk_regs.sv
 dv/formal/bqk_regs_formal.sv
 dv/formal/bqk_regs_formal_tb.sv
