@@ -46,7 +46,13 @@ config_file_list = $(if $(filter LOW_CSPR=1,$(call config_words,$(1))),$(LOW_CSP
 
 .PHONY: ci lint test targets elab mutants formal synth pnr coverage clean check-file-list check-waivers check-tools
 
-ci: lint test elab coverage mutants formal
+# The checks of ci run in one make -j$(JOBS), longest first. The runners
+# take a token of make's jobserver for each simulation, so that no more than
+# JOBS of them run at once.
+CI_CHECKS = test coverage formal mutants lint elab
+
+ci:
+	$(MAKE) -j$(JOBS) --keep-going --output-sync=target --no-print-directory $(CI_CHECKS)
 
 # CHECKS
 check-file-list:
