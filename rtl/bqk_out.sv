@@ -39,6 +39,11 @@ module bqk_out
   localparam int unsigned OCCUPANCY_W = $clog2(DEPTH + 1);
   localparam int unsigned ENTRY_W = LLR_BITS + 3;
 
+  // One FIFO entry per cycle of the loop from a pop to the beat it frees
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned FIFO_GROUP_BITS = 64;
+
   // Entry fields
   localparam int unsigned ENTRY_QAM64 = LLR_BITS;
   localparam int unsigned ENTRY_DISC = LLR_BITS + 1;
@@ -55,59 +60,68 @@ module bqk_out
   };
 
   // STATE
-  logic [PTR_W-1:0] head_r;  // oldest entry
-  logic [PTR_W-1:0] head_nxt;
-  logic [PTR_W-1:0] tail_r;  // next free entry
+  logic [PTR_W-1:0] tail_r;  // next RAM word to write
   logic [PTR_W-1:0] tail_nxt;
-  logic [OCCUPANCY_W-1:0] count_r;  // entries written and not yet accepted
+  logic [PTR_W-1:0] read_r;  // next RAM word to read
+  logic [PTR_W-1:0] read_nxt;
+  logic [OCCUPANCY_W-1:0] count_r;  // blocks written and not yet accepted
   logic [OCCUPANCY_W-1:0] count_nxt;
-  logic tvalid_r;
-  logic tvalid_nxt;
+  logic [OCCUPANCY_W-1:0] stored_r;  // blocks in the RAM not yet read
+  logic [OCCUPANCY_W-1:0] stored_nxt;
+  logic [CREDIT_W-1:0] credit_r;  // FIFO entries free of data and reads
+  logic [CREDIT_W-1:0] credit_nxt;
+  logic flight_r;  // read address held in the RAM wrapper
   logic disc_pending_r;
   logic disc_pending_nxt;
   logic slip_pending_r;
   logic slip_pending_nxt;
   logic drop_r;
 
+  logic tvalid;
   logic pop;
+  logic keep;
   logic full;
   logic arrive;
   logic write;
   logic drop;
-  logic [OCCUPANCY_W-1:0] count_after_pop;
+  logic issue;
 
   logic [ENTRY_W-1:0] wr_entry;
+  logic [ENTRY_W-1:0] wr_entry_r;
   logic [LLR_BITS-1:0] llr_masked;
-  logic rd_en;
   logic [ENTRY_W-1:0] rd_entry;
+  logic [ENTRY_W-1:0] head_entry;
 
   // HANDSHAKE AND ARRIVAL
-  assign pop = tvalid_r && i_tready;
+  assign pop = tvalid && i_tready;
+  assign keep = tvalid && !i_tready;
   assign full = (count_r == OCCUPANCY_W'(DEPTH));
   assign arrive = i_valid && !i_soft_rst;
   assign write = arrive && !full;
   assign drop = arrive && full;
-  assign count_after_pop = count_r - OCCUPANCY_W'(pop);
+
+  // A read needs only registers, so i_tready reaches no RAM address or enable
+  assign issue = (stored_r != '0) && (credit_r != '0);
 
   // QUEUE UPDATE
   always_comb begin
-    head_nxt = head_r + PTR_W'(pop);
-    tail_nxt = tail_r;
-    count_nxt = count_after_pop;
-    tvalid_nxt = count_after_pop != '0;
+    tail_nxt = tail_r + PTR_W'(write);
+    read_nxt = read_r + PTR_W'(issue);
+    count_nxt = count_r + OCCUPANCY_W'(write) - OCCUPANCY_W'(pop);
+    stored_nxt = stored_r + OCCUPANCY_W'(write) - OCCUPANCY_W'(issue);
+    credit_nxt = credit_r + CREDIT_W'(pop) - CREDIT_W'(issue);
     disc_pending_nxt = disc_pending_r;
     slip_pending_nxt = slip_pending_r;
 
     if (i_soft_rst) begin
-      // Keep only a presented beat that was not accepted
-      count_nxt = OCCUPANCY_W'(tvalid_r && !pop);
-      tvalid_nxt = tvalid_r && !pop;
-      tail_nxt = head_nxt + PTR_W'(tvalid_r && !pop);
+      // Keep only a presented beat that was not accepted, cancel the reads
+      read_nxt = tail_r;
+      count_nxt = OCCUPANCY_W'(keep);
+      stored_nxt = '0;
+      credit_nxt = CREDIT_W'(FIFO_DEPTH) - CREDIT_W'(keep);
       disc_pending_nxt = 1'b1;
       slip_pending_nxt = 1'b0;
     end else if (write) begin
-      tail_nxt = tail_r + 1'b1;
-      count_nxt = count_after_pop + 1'b1;
       disc_pending_nxt = 1'b0;
       slip_pending_nxt = 1'b0;
     end else begin
@@ -119,18 +133,22 @@ module bqk_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r <= '0;
       tail_r <= '0;
+      read_r <= '0;
       count_r <= '0;
-      tvalid_r <= 1'b0;
+      stored_r <= '0;
+      credit_r <= CREDIT_W'(FIFO_DEPTH);
+      flight_r <= 1'b0;
       disc_pending_r <= 1'b1;
       slip_pending_r <= 1'b0;
       drop_r <= 1'b0;
     end else begin
-      head_r <= head_nxt;
       tail_r <= tail_nxt;
+      read_r <= read_nxt;
       count_r <= count_nxt;
-      tvalid_r <= tvalid_nxt;
+      stored_r <= stored_nxt;
+      credit_r <= credit_nxt;
+      flight_r <= issue && !i_soft_rst;
       disc_pending_r <= disc_pending_nxt;
       slip_pending_r <= slip_pending_nxt;
       drop_r <= drop;
@@ -148,39 +166,56 @@ module bqk_out
     wr_entry[ENTRY_SLIP] = slip_pending_r || i_slip;
   end
 
-  // HEAD READ
-  // The head is read again every cycle, so a stalled beat needs no hold
-  // register. The read is skipped only when it would hit the entry being
-  // written, and then the port is not valid in the next cycle.
-  assign rd_en = i_rst_n && !(write && (tail_r == head_nxt));
+  // The wrapper takes the write data one cycle after the write address
+  always_ff @(posedge i_clk) begin
+    wr_entry_r <= wr_entry;
+  end
 
+  // RAM
   bqk_ram_1r1w #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(DEPTH)
+      .WIDTH        (ENTRY_W),
+      .DEPTH        (DEPTH),
+      .ADDRESS_STAGE(1'b1)
   ) u_ram (
       .i_clk    (i_clk),
       .i_wr_en  (write && i_rst_n),
       .i_wr_addr(tail_r),
-      .i_wr_data(wr_entry),
-      .i_rd_en  (rd_en),
-      .i_rd_addr(head_nxt),
+      .i_wr_data(wr_entry_r),
+      .i_rd_en  (issue && i_rst_n),
+      .i_rd_addr(read_r),
       .o_rd_data(rd_entry)
   );
 
-  // STREAM PORT
-  assign o_tvalid = tvalid_r && i_rst_n;
-  assign o_tdata = TDATA_W'(rd_entry[LLR_BITS-1:0]);
-  assign o_tlast = 1'b1;
+  // PORT FIFO
+  bqk_out_fifo #(
+      .WIDTH     (ENTRY_W),
+      .DEPTH     (FIFO_DEPTH),
+      .GROUP_BITS(FIFO_GROUP_BITS)
+  ) u_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_soft_rst (i_soft_rst),
+      .i_push_next(flight_r),
+      .i_data     (rd_entry),
+      .o_valid    (tvalid),
+      .i_ready    (i_tready),
+      .o_data     (head_entry)
+  );
 
-  // Control sidebands are zero without a beat, because the entry at the head
-  // is not reset and would leave them unknown after reset
+  // STREAM PORT
+  assign o_tvalid = tvalid && i_rst_n;
+  assign o_tdata  = TDATA_W'(head_entry[LLR_BITS-1:0]);
+  assign o_tlast  = 1'b1;
+
+  // Control sidebands are zero without a beat, because the FIFO entries are
+  // not reset and would leave them unknown after reset
   always_comb begin
     o_tkeep = '0;
     o_tuser = '0;
     if (o_tvalid) begin
-      o_tkeep = rd_entry[ENTRY_QAM64] ? TKEEP_QAM64 : TKEEP_QAM16;
-      o_tuser[TUSER_DISC] = rd_entry[ENTRY_DISC];
-      o_tuser[TUSER_SLIP] = rd_entry[ENTRY_SLIP];
+      o_tkeep = head_entry[ENTRY_QAM64] ? TKEEP_QAM64 : TKEEP_QAM16;
+      o_tuser[TUSER_DISC] = head_entry[ENTRY_DISC];
+      o_tuser[TUSER_SLIP] = head_entry[ENTRY_SLIP];
     end
   end
   assign o_drop = drop_r;
@@ -208,14 +243,35 @@ module bqk_out
   else $error("bqk_out: beat flags unknown");
 
   // Occupancy
+  logic [CREDIT_W-1:0] fifo_count;
+  logic flight_data_r;  // read data on rd_entry
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_data_r <= 1'b0;
+    end else begin
+      flight_data_r <= flight_r && !i_soft_rst;
+    end
+  end
+
+  assign fifo_count = CREDIT_W'(u_fifo.count_r);
+
   assert property (count_r <= OCCUPANCY_W'(DEPTH))
   else $error("bqk_out: occupancy above depth");
 
-  assert property (PTR_W'(tail_r - head_r) == PTR_W'(count_r))
-  else $error("bqk_out: pointers disagree with occupancy");
+  assert property (PTR_W'(tail_r - read_r) == PTR_W'(stored_r))
+  else $error("bqk_out: RAM pointers disagree with occupancy");
 
-  assert property (tvalid_r |-> count_r != '0)
-  else $error("bqk_out: TVALID on an empty queue");
+  assert property (OCCUPANCY_W'(credit_r) + OCCUPANCY_W'(fifo_count) + OCCUPANCY_W'(flight_r)
+                   + OCCUPANCY_W'(flight_data_r) == OCCUPANCY_W'(FIFO_DEPTH))
+  else $error("bqk_out: credits disagree with the FIFO and the reads in flight");
+
+  assert property (count_r == stored_r + OCCUPANCY_W'(fifo_count) + OCCUPANCY_W'(flight_r)
+                   + OCCUPANCY_W'(flight_data_r))
+  else $error("bqk_out: occupancy disagrees with the RAM, the reads and the FIFO");
+
+  assert property (issue |-> stored_r != '0 && credit_r != '0)
+  else $error("bqk_out: read of an empty RAM or without a credit");
 
   assert property (!(write && full))
   else $error("bqk_out: write into a full queue");
@@ -223,15 +279,15 @@ module bqk_out
   assert property (i_soft_rst |-> !write)
   else $error("bqk_out: write during soft reset");
 
-  assert property (i_soft_rst |=> count_r <= 1)
+  assert property (i_rst_n && i_soft_rst |=> count_r <= 1)
   else $error("bqk_out: soft reset left more than the presented beat");
 
   assert property (o_drop |-> $past(i_valid && full))
   else $error("bqk_out: drop without a block");
 
-  // A skipped read only happens when the next cycle shows no beat
-  assert property (!rd_en |=> !tvalid_r)
-  else $error("bqk_out: beat presented after a skipped read");
+  // No RAM word is read at the edge it is written
+  assert property (issue && write |-> read_r != tail_r)
+  else $error("bqk_out: read of the word being written");
 `endif
 
 endmodule

@@ -33,9 +33,22 @@ module bqk_out_formal
   localparam int unsigned PTR_W = 3;
   localparam int unsigned OCCUPANCY_W = 4;
   localparam int unsigned AGE_W = 4;
+  localparam int unsigned SINCE_W = 2;
+
+  // A block can be presented from this many cycles after the cycle it arrives in
+  localparam int unsigned LATENCY = 4;
+  localparam logic [SINCE_W-1:0] SINCE_READY = SINCE_W'(LATENCY - 1);
 
   // A block waits at most this many cycles with TREADY high before it leaves
   localparam logic [AGE_W-1:0] PROGRESS_BOUND = AGE_W'(DEPTH - 1);
+
+  // Implementation sizes for the lemmas
+  localparam int unsigned ENTRY_W = LLR_BITS + 3;
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_PTR_W = 2;
+  localparam int unsigned GROUP_BITS = 64;
+  localparam int unsigned FLAG_GROUP = LLR_BITS / GROUP_BITS;
+  localparam int unsigned FLAG_OFFSET = LLR_BITS % GROUP_BITS;
 
   localparam logic [TKEEP_W-1:0] TKEEP_QAM16 = TKEEP_W'((1 << KEEP_QAM16) - 1);
   localparam logic [TKEEP_W-1:0] TKEEP_QAM64 = TKEEP_W'((1 << KEEP_QAM64) - 1);
@@ -82,11 +95,11 @@ module bqk_out_formal
   // QUEUE MODEL
   // Every slot gets its own number, valid or not, so a block that should
   // have been dropped or flushed cannot pass for a later one.
-  entry_t                   queue                                           [DEPTH];
-  logic   [      AGE_W-1:0] age                                             [DEPTH];
+  entry_t                   queue           [DEPTH];
+  logic   [      AGE_W-1:0] age             [DEPTH];
+  logic   [    SINCE_W-1:0] since           [DEPTH];
   logic   [      PTR_W-1:0] head;
   logic   [OCCUPANCY_W-1:0] count;
-  logic                     fresh;  // newest entry written at the last edge
   logic                     disc_pending;
   logic                     slip_pending;
 
@@ -108,7 +121,7 @@ module bqk_out_formal
   assign keep_head = tvalid && !i_tready;
   assign count_after_pop = count - OCCUPANCY_W'(pop);
   assign head_after_pop = head + PTR_W'(pop);
-  assign eligible = count > OCCUPANCY_W'(fresh);
+  assign eligible = count != '0 && since[head] == SINCE_READY;
   assign head_entry = queue[head];
 
   always_comb begin
@@ -126,13 +139,21 @@ module bqk_out_formal
     end
   end
 
-  // Ages run in every slot, and a write starts its own slot from zero
+  // Ages run in every slot, and a write starts its own slot from zero. The
+  // age counts cycles with TREADY high, and since counts every cycle up to
+  // the latency.
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < DEPTH; slot++) begin
       if (write && PTR_W'(slot) == PTR_W'(head + count)) begin
-        age[slot] <= '0;
-      end else if (i_tready && age[slot] != '1) begin
-        age[slot] <= age[slot] + 1'b1;
+        age[slot]   <= '0;
+        since[slot] <= '0;
+      end else begin
+        if (i_tready && age[slot] != '1) begin
+          age[slot] <= age[slot] + 1'b1;
+        end
+        if (since[slot] != SINCE_READY) begin
+          since[slot] <= since[slot] + 1'b1;
+        end
       end
     end
   end
@@ -141,26 +162,22 @@ module bqk_out_formal
     if (!i_rst_n) begin
       head <= '0;
       count <= '0;
-      fresh <= 1'b0;
       disc_pending <= 1'b1;
       slip_pending <= 1'b0;
     end else if (i_soft_rst) begin
       head <= head_after_pop;
       count <= OCCUPANCY_W'(keep_head);
-      fresh <= 1'b0;
       disc_pending <= 1'b1;
       slip_pending <= 1'b0;
     end else if (write) begin
       queue[PTR_W'(head+count)] <= new_entry;
       head <= head_after_pop;
       count <= count_after_pop + 1'b1;
-      fresh <= 1'b1;
       disc_pending <= 1'b0;
       slip_pending <= 1'b0;
     end else begin
       head <= head_after_pop;
       count <= count_after_pop;
-      fresh <= 1'b0;
       disc_pending <= 1'b1;
       slip_pending <= slip_pending || i_slip;
     end
@@ -234,40 +251,149 @@ module bqk_out_formal
       cover_slip_carried : cover (write && slip_pending && !i_slip);
       cover_soft_rst_holds_beat : cover (past_rst_n && past_soft_rst && past_stall && tvalid);
       cover_full_stall : cover (full && keep_head && i_soft_rst);
+      cover_soft_rst_in_flight : cover (i_soft_rst && dut.flight_r && dut.u_fifo.push_r);
+      cover_pop_after_stall : cover (past_stall && pop && count == OCCUPANCY_W'(DEPTH));
     end
   end
 
   // INDUCTION LEMMAS ON THE IMPLEMENTATION
   // These name internal state of the unit and only help the proof close.
+  // Position p of the queue sits in the port FIFO for p below its count,
+  // then in the RAM read data, then in the read held by the RAM wrapper, and
+  // then in the RAM words from the read pointer on.
+  logic [OCCUPANCY_W-1:0] fifo_count;
+  logic [OCCUPANCY_W-1:0] fifo_reads;  // FIFO entries and reads in flight
+  logic [      PTR_W-1:0] newest_word;
+
+  assign fifo_count  = OCCUPANCY_W'(dut.u_fifo.count_r);
+  assign fifo_reads  = fifo_count + OCCUPANCY_W'(dut.u_fifo.push_r) + OCCUPANCY_W'(dut.flight_r);
+  assign newest_word = dut.tail_r - 1'b1;
+
+  // Arrival of the oldest block in each stage of the read
+  logic [SINCE_W-1:0] data_since;
+  logic [SINCE_W-1:0] address_since;
+  logic [SINCE_W-1:0] stored_since;
+
+  assign data_since = since[PTR_W'(head+fifo_count)];
+  assign address_since = since[PTR_W'(head+fifo_count+OCCUPANCY_W'(dut.u_fifo.push_r))];
+  assign stored_since = since[PTR_W'(head+fifo_reads)];
+
   always @(posedge i_clk) begin
     if (started && past_rst_n) begin
-      lemma_model : assert (count <= OCCUPANCY_W'(DEPTH) && (!fresh || count != '0));
+      lemma_model : assert (count <= OCCUPANCY_W'(DEPTH));
       lemma_count : assert (dut.count_r == count);
-      lemma_tail : assert (dut.tail_r == dut.head_r + PTR_W'(count));
-      lemma_valid : assert (dut.tvalid_r == eligible);
+      lemma_split :
+      assert (dut.stored_r <= count && fifo_reads <= count && count == fifo_reads + dut.stored_r);
+      lemma_credit : assert (OCCUPANCY_W'(dut.credit_r) + fifo_reads == OCCUPANCY_W'(FIFO_DEPTH));
+      lemma_tail : assert (dut.tail_r == dut.read_r + PTR_W'(dut.stored_r));
+      lemma_valid : assert (dut.u_fifo.valid_r == (dut.u_fifo.count_r != '0));
+      lemma_fifo :
+      assert (dut.u_fifo.tail_r == dut.u_fifo.head_r + FIFO_PTR_W'(dut.u_fifo.count_r));
       lemma_pending :
       assert (dut.disc_pending_r == disc_pending && dut.slip_pending_r == slip_pending);
-      lemma_port :
-      assert (!dut.tvalid_r || dut.u_ram.g_flops.rd_data_r == dut.u_ram.g_flops.mem[dut.head_r]);
+      lemma_read_stage :
+      assert (!dut.flight_r
+              || (dut.u_ram.g_flops.g_stage.rd_en_r
+                  && dut.u_ram.g_flops.g_stage.rd_addr_r == dut.read_r - 1'b1));
+      lemma_write_stage :
+      assert (!dut.u_ram.g_flops.g_stage.wr_en_r
+              || (dut.stored_r != '0 && dut.u_ram.g_flops.g_stage.wr_addr_r == newest_word));
+
+      // A block that was readable in an earlier cycle and not read then
+      // waited for an older read or for a credit, and the older blocks are
+      // then in the FIFO or in flight ahead of it.
+      if (dut.u_fifo.push_r && data_since == SINCE_READY) begin
+        lemma_late_data : assert (fifo_count >= 1);
+      end
+      if (dut.flight_r && address_since >= SINCE_W'(2)) begin
+        lemma_late_address : assert (dut.u_fifo.push_r || fifo_count >= 2);
+      end
+      if (dut.stored_r != '0 && stored_since >= SINCE_W'(1)) begin
+        lemma_late_read :
+        assert (dut.flight_r || fifo_count + OCCUPANCY_W'(dut.u_fifo.push_r) >= 3);
+      end
+    end
+  end
+
+  for (
+      genvar group = 0; group < (ENTRY_W + GROUP_BITS - 1) / GROUP_BITS; group++
+  ) begin : g_lemma_group
+    always @(posedge i_clk) begin
+      if (started && past_rst_n) begin
+        lemma_select :
+        assert (dut.u_fifo.g_group[group].select_r == FIFO_DEPTH'(1) << dut.u_fifo.head_r);
+        lemma_fill :
+        assert (dut.u_fifo.g_group[group].fill_r
+                == (dut.u_fifo.push_r ? FIFO_DEPTH'(1) << dut.u_fifo.tail_r : '0));
+        lemma_valid_copy : assert (dut.u_fifo.g_group[group].valid_copy_r == dut.u_fifo.valid_r);
+      end
     end
   end
 
   for (genvar position = 0; position < DEPTH; position++) begin : g_lemma
-    entry_t                model_entry;
-    logic   [   AGE_W-1:0] model_age;
-    logic   [LLR_BITS+2:0] stored;
+    entry_t                  model_entry;
+    logic   [     AGE_W-1:0] model_age;
+    logic   [   SINCE_W-1:0] model_since;
+    logic   [     AGE_W-1:0] ahead_age;
+    logic   [   SINCE_W-1:0] ahead_since;
+    logic   [   ENTRY_W-1:0] stored;
+    logic   [FIFO_PTR_W-1:0] fifo_slot;
+    logic   [   SINCE_W-1:0] stage;
+    logic   [     PTR_W-1:0] word;
 
     assign model_entry = queue[PTR_W'(head+position)];
     assign model_age = age[PTR_W'(head+position)];
-    assign stored = dut.u_ram.g_flops.mem[PTR_W'(dut.head_r+position)];
+    assign model_since = since[PTR_W'(head+position)];
+    assign ahead_age = age[PTR_W'(head+position-1)];
+    assign ahead_since = since[PTR_W'(head+position-1)];
+    assign fifo_slot = dut.u_fifo.head_r + FIFO_PTR_W'(position);
+    assign word = dut.read_r + PTR_W'(OCCUPANCY_W'(position) - fifo_reads);
 
-    // A block further back has waited less, by at least its distance
+    // Cycles since the read of a block in flight was issued
+    always_comb begin
+      stage = '0;
+      if (OCCUPANCY_W'(position) == fifo_count && dut.u_fifo.push_r) begin
+        stage = SINCE_W'(2);
+      end else if (OCCUPANCY_W'(position) < fifo_reads && OCCUPANCY_W'(position) >= fifo_count) begin
+        stage = SINCE_W'(1);
+      end
+    end
+
+    always_comb begin
+      stored = '0;
+      if (OCCUPANCY_W'(position) < fifo_count) begin
+        stored[SEQ_W-1:0]   = dut.u_fifo.g_group[0].entry[fifo_slot][SEQ_W-1:0];
+        stored[LLR_BITS+:3] = dut.u_fifo.g_group[FLAG_GROUP].entry[fifo_slot][FLAG_OFFSET+:3];
+      end else if (OCCUPANCY_W'(position) == fifo_count && dut.u_fifo.push_r) begin
+        stored = dut.rd_entry;
+      end else if (OCCUPANCY_W'(position) < fifo_reads) begin
+        stored = dut.u_ram.g_flops.mem[dut.u_ram.g_flops.g_stage.rd_addr_r];
+      end else if (dut.u_ram.g_flops.g_stage.wr_en_r
+                   && dut.u_ram.g_flops.g_stage.wr_addr_r == word) begin
+        stored = dut.wr_entry_r;
+      end else begin
+        stored = dut.u_ram.g_flops.mem[word];
+      end
+    end
+
+    // A block further back has waited less, by at least its distance, and
+    // arrived no earlier
     always @(posedge i_clk) begin
       if (started && past_rst_n && OCCUPANCY_W'(position) < count) begin
         out_progress : assert (model_age <= PROGRESS_BOUND);
         lemma_age : assert ({1'b0, model_age} + (AGE_W + 1)'(position) <= {1'b0, PROGRESS_BOUND});
-        if (fresh && OCCUPANCY_W'(position) == count - 1'b1) begin
-          lemma_fresh_age : assert (model_age == '0);
+        if (position > 0) begin
+          lemma_order : assert (model_age <= ahead_age && model_since <= ahead_since);
+        end
+        if (position > 0) begin
+          lemma_arrival : assert (model_since < ahead_since || ahead_since == SINCE_READY);
+        end
+        if (model_since != SINCE_READY) begin
+          lemma_since_young :
+          assert (OCCUPANCY_W'(position) >= fifo_count && model_age <= AGE_W'(model_since));
+        end
+        if (OCCUPANCY_W'(position) >= fifo_count) begin
+          lemma_since_issue : assert (model_since >= stage);
         end
       end
     end
