@@ -162,6 +162,11 @@ run ahead of ``i_tready``, so a stall costs no entry and no re-read. The
 FIFO entries count within the 8 blocks, so the drop rule is the one of the
 queue above.
 
+The FIFO keeps its own copy of the head select, the fill enables and the
+valid bit for every 64 bits of the entry. No select or enable net then
+drives more than 64 bits before layout buffers it, and ``i_tready`` drives
+one gate per group.
+
 Beat contents
 -------------
 
