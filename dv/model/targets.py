@@ -224,13 +224,13 @@ def worst_grid_delay(x, reference, length_km, gain, first, count, steps=16):
 
 
 # LOW-CSPR FLOAT RECEIVER
-# Tap counts are the upsampler's; the weights are our own least-squares
-# half-band designs, so the float receiver does not share the design's
-# constants. The interpolator passband edge came from a sweep of the float
-# SNR at 6 and 10 dB CSPR, which moved less than 0.1 dB from 0.15 to 0.24.
+# Tap counts and design rule are the upsampler's (least squares, unit gain at
+# DC, the same pass band edges), with the weights kept in floating point. A
+# wider interpolator edge than the design's made the reference differ from
+# the fixed-point chain by about 18 dB of field error.
 INTERP_TAPS = 11
 DECIM_TAPS = 7
-INTERP_PASSBAND = 0.2  # cycles per sample at 4 samples per symbol, 22.4 GHz
+INTERP_PASSBAND = 0.025  # cycles per sample at 4 samples per symbol, 2.8 GHz
 DECIM_PASSBAND = 0.1375  # signal band edge at roll-off 0.1, 15.4 GHz
 LOG_FLOOR_RESET = 1 / 256  # LOG_FLOOR reset value over IREF
 
