@@ -177,7 +177,8 @@ Mode thresholds
 ---------------
 
 ``LMS_MSE_ENTER`` and ``LMS_MSE_EXIT`` compare against ``M`` in the same
-format. We propose these values:
+format. The reset values are chosen for the 16-QAM reference links, whose
+equalized output SNR is only about 10 to 12 dB:
 
 .. list-table::
    :header-rows: 1
@@ -186,12 +187,17 @@ format. We propose these values:
      - ``LMS_MSE_ENTER``
      - ``LMS_MSE_EXIT``
    * - 16-QAM (reset values)
-     - 0x066E (-16.0 dB)
-     - 0x1027 (-12.0 dB)
-   * - 64-QAM
+     - 0x1456 (-11.0 dB)
+     - 0x2000 (-9.0 dB)
+   * - 64-QAM, a link with 6 dB more SNR
      - 0x019E (-22.0 dB)
      - 0x040F (-18.0 dB)
 
-A phase false lock of the decision-directed detector leaves ``M`` near -11
-dB, above both 16-QAM thresholds. A 64-QAM block needs lower thresholds
-because its decisions only become reliable about 6 dB later.
+``M`` is measured against the decisions, so it reads low both at convergence
+and when the output gain has collapsed or the phase detector has locked
+falsely. A threshold near -11 dB therefore cannot tell these apart alone.
+The LMS engine also requires the running output power inside
+``LMS_POWER_WINDOW`` before it enters decision-directed mode (LMS notes,
+section Mode switch), which rejects a collapsed gain. A phase false lock
+keeps the power and is not rejected by the window. The reasoning for the
+reset values is in the LMS notes, section Mode switch.
