@@ -48,8 +48,9 @@ config_file_list = $(if $(filter LOW_CSPR=1,$(call config_words,$(1))),$(LOW_CSP
 
 # The checks of ci run in one make -j$(JOBS), longest first. The runners
 # take a token of make's jobserver for each simulation, so that no more than
-# JOBS of them run at once.
-CI_CHECKS = test coverage formal mutants lint elab
+# JOBS of them run at once. The apply tag's proofs are named first, because
+# reading the low-CSPR top for its proof is the longest single job of ci.
+CI_CHECKS = formal-tag-lowcspr formal-tag-prove test coverage formal mutants lint elab
 
 ci:
 	$(MAKE) -j$(JOBS) --keep-going --output-sync=target --no-print-directory $(CI_CHECKS)
