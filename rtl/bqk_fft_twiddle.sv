@@ -17,8 +17,8 @@ module bqk_fft_twiddle
 );
 
   // CONSTANTS
-  localparam int COS = fft_twiddle_real(LENGTH, EXPONENT);
-  localparam int SIN = fft_twiddle_imag(LENGTH, EXPONENT);
+  localparam int REAL_PART = fft_twiddle_real(LENGTH, EXPONENT);
+  localparam int IMAG_PART = fft_twiddle_imag(LENGTH, EXPONENT);
   localparam bit ROOT_HALF = fft_root_half(LENGTH, EXPONENT);
   localparam int unsigned ROUND_SHIFT = FFT_FRAC + SHIFT;
 
@@ -50,10 +50,10 @@ module bqk_fft_twiddle
     endcase
   endfunction
 
-  // Part I is COS a - SIN b, part Q is SIN a + COS b.
+  // I is REAL_PART a - IMAG_PART b, Q is IMAG_PART a + REAL_PART b.
   if (ROOT_HALF) begin : g_root_half
-    localparam int unsigned MODE_I = pre_mode(COS, -SIN);
-    localparam int unsigned MODE_Q = pre_mode(SIN, COS);
+    localparam int unsigned MODE_I = pre_mode(REAL_PART, -IMAG_PART);
+    localparam int unsigned MODE_Q = pre_mode(IMAG_PART, REAL_PART);
     logic [IN_W:0] term_i_r;
     logic [IN_W:0] term_q_r;
 
@@ -64,7 +64,7 @@ module bqk_fft_twiddle
 
     bqk_fft_product #(
         .OP_W       (IN_W + 1),
-        .CONST_A    (pre_constant(COS, -SIN)),
+        .CONST_A    (pre_constant(REAL_PART, -IMAG_PART)),
         .CONST_B    (0),
         .ROUND_SHIFT(ROUND_SHIFT),
         .OUT_W      (OUT_W)
@@ -78,7 +78,7 @@ module bqk_fft_twiddle
 
     bqk_fft_product #(
         .OP_W       (IN_W + 1),
-        .CONST_A    (pre_constant(SIN, COS)),
+        .CONST_A    (pre_constant(IMAG_PART, REAL_PART)),
         .CONST_B    (0),
         .ROUND_SHIFT(ROUND_SHIFT),
         .OUT_W      (OUT_W)
@@ -101,8 +101,8 @@ module bqk_fft_twiddle
 
     bqk_fft_product #(
         .OP_W       (IN_W),
-        .CONST_A    (COS),
-        .CONST_B    (-SIN),
+        .CONST_A    (REAL_PART),
+        .CONST_B    (-IMAG_PART),
         .ROUND_SHIFT(ROUND_SHIFT),
         .OUT_W      (OUT_W)
     ) u_product_i (
@@ -115,8 +115,8 @@ module bqk_fft_twiddle
 
     bqk_fft_product #(
         .OP_W       (IN_W),
-        .CONST_A    (SIN),
-        .CONST_B    (COS),
+        .CONST_A    (IMAG_PART),
+        .CONST_B    (REAL_PART),
         .ROUND_SHIFT(ROUND_SHIFT),
         .OUT_W      (OUT_W)
     ) u_product_q (
@@ -133,7 +133,7 @@ module bqk_fft_twiddle
   if (EXPONENT >= 3 * LENGTH / 4) begin : g_exponent_error
     $error("twiddle exponent %0d out of range for length %0d", EXPONENT, LENGTH);
   end
-  if (ROOT_HALF && (COS * COS != SIN * SIN)) begin : g_root_half_error
+  if (ROOT_HALF && (REAL_PART * REAL_PART != IMAG_PART * IMAG_PART)) begin : g_root_half_error
     $error("sqrt(1/2) twiddle %0d/%0d has unequal parts", EXPONENT, LENGTH);
   end
 `endif
