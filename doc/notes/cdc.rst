@@ -218,7 +218,7 @@ at 64 and 32). Apart from the rounding errors,
    inverse:  o[n] = 2^(GUARD - T·SHIFT) · Σ_k X[k] e^(+j2πnk/N)
 
 where ``o = o_i + j·o_q``, ``x = i_i + j·i_q`` and ``X = i_i + j·i_q``. The
-inverse's ``1/N`` is therefore a right shift by ``m - GUARD + T·SHIFT`` bits
+inverse's ``1/N`` is therefore a right shift by ``m + GUARD - T·SHIFT`` bits
 that the caller applies. With the two instances above the forward output
 has the weight of the 3.7 input times 4, and a unit coefficient bank gives
 an inverse output of ``N·4/2^(2T)`` times the input, so the compensator
