@@ -1,7 +1,7 @@
 from dataclasses import dataclass, field
 
 DEPTH = 8
-LATENCY = 2  # input cycle to first presentation
+LATENCY = 4  # arrival cycle to first presentation
 LLR_W = 5
 LLR_PER_SYMBOL = 6
 
@@ -24,6 +24,15 @@ def keep_mask(lanes, qam64):
 
 def beat_data(lanes, llr, qam64):
     return llr & ((1 << llr_bits(lanes, qam64)) - 1)
+
+
+def top_latency(lanes, low_cspr=False):
+    """ADC port to o_tdata with TREADY high, the sum of the unit latencies."""
+    from model import equalizer, recon
+
+    front = sum(recon.Recon(lanes, low_cspr=bool(low_cspr)).latencies.values())
+    return (front + equalizer.FFE_LATENCY + equalizer.CPR_LATENCY + equalizer.DEMAP_LATENCY
+            + LATENCY)
 
 
 @dataclass
@@ -77,6 +86,11 @@ class OutModel:
         self.drop = 0
         self.cycle = 0
         self.written = 0
+
+    def held(self):
+        """Blocks written and not yet accepted, in the RAM, in a read or in
+        the port FIFO."""
+        return len(self.queue)
 
     def presentable(self):
         return bool(self.queue) and self.queue[0].cycle <= self.cycle - LATENCY

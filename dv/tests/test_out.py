@@ -43,6 +43,7 @@ class OutEnv:
         self.previous = None  # (tvalid, tready, tdata, tkeep, tuser) of the last cycle
         self.written_cycle = {}
         self.latencies = []
+        self.drop_pulses = []  # cycles with o_drop high on the port
         self.started = time.monotonic()
 
     async def start(self):
@@ -86,6 +87,8 @@ class OutEnv:
             "tuser": self.sample(self.dut.o_tuser),
             "drop": self.sample(self.dut.o_drop),
         }
+        if seen["drop"] == 1:
+            self.drop_pulses.append(self.cycle)
         if self.model.known:
             self.compare(inputs, expected, seen)
         elif not inputs.rst_n and seen["tvalid"] != 0:
@@ -208,8 +211,8 @@ async def test_random_traffic(dut):
 
 @cocotb.test()
 async def test_latency_and_beats(dut):
-    """With TREADY high every block leaves 2 cycles after it arrives, with
-    TKEEP and the zero bits set by its QAM order."""
+    """With TREADY high every block leaves LATENCY cycles after it arrives,
+    with TKEEP and the zero bits set by its QAM order."""
     rng = np.random.default_rng(SEED + 1)
     env = OutEnv(dut, "latency", rng)
     await env.start()
@@ -314,7 +317,7 @@ async def test_soft_reset_holds_beat(dut):
     await env.start()
     await env.reset()
     for repeat in range(6):
-        for _ in range(int(rng.integers(3, DEPTH + 3))):
+        for _ in range(int(rng.integers(LATENCY, DEPTH + 3))):
             await env.run_cycle(env.block(tready=0))
         head = env.model.queue[0]
         soft_cycles = int(rng.integers(1, 5))
@@ -361,3 +364,117 @@ async def test_reset_under_traffic(dut):
                                           tready=int(rng.random() < 0.7)))
     await env.drain()
     env.finish(minimum_beats=10)
+
+
+@cocotb.test()
+async def test_isolated_stalls(dut):
+    """Continuous input with isolated one-cycle TREADY stalls. Each stall
+    holds one more block, nothing is dropped until DEPTH blocks are held, the
+    first drop comes in the cycle the model gives, and every later stall
+    drops one block."""
+    rng = np.random.default_rng(SEED + 5)
+    env = OutEnv(dut, "isolated stalls", rng)
+    await env.start()
+    await env.reset()
+    rounds = 3 if SHORT else 8
+    for round_number in range(rounds):
+        await env.idle(LATENCY + 2)
+        stalls = []  # (cycle, blocks held at its start)
+        first_drop = None  # (cycle, blocks held, stalls before it)
+        drops_after = []  # drops between each later stall and the next
+        next_stall = env.cycle + int(rng.integers(LATENCY + 2, 16))
+        while len(drops_after) < 4:
+            c = env.cycle
+            stall = c == next_stall
+            held = env.model.held()
+            _, events = await env.run_cycle(env.block(tready=0 if stall else 1))
+            if events.dropped:
+                assert held == DEPTH, f"cycle {c}: dropped with {held} blocks held"
+                if first_drop is None:
+                    first_drop = (c, held, len(stalls))
+                else:
+                    drops_after[-1] += 1
+            else:
+                assert events.written is not None and held < DEPTH
+            if stall:
+                stalls.append((c, held))
+                if first_drop is not None:
+                    drops_after.append(0)
+                next_stall = c + int(rng.integers(2, 16))
+        await env.run_cycle(env.block(tready=1))
+        assert first_drop is not None, "no block was dropped"
+        model_pulse = first_drop[0] + 1
+        port_pulses = [cycle for cycle in env.drop_pulses if cycle > stalls[0][0]]
+        dut._log.info(
+            f"round {round_number}: stalls at cycles {[cycle for cycle, _ in stalls]} with "
+            f"{[held for _, held in stalls]} blocks held; first drop at cycle {first_drop[0]} "
+            f"with {first_drop[1]} held after {first_drop[2]} stalls, o_drop expected in cycle "
+            f"{model_pulse}, seen first in {port_pulses[:1]}; drops between later stalls "
+            f"{drops_after[:-1]}")
+        assert first_drop[2] == DEPTH - LATENCY, (
+            f"first drop after {first_drop[2]} stalls, expected {DEPTH - LATENCY}")
+        assert port_pulses and port_pulses[0] == model_pulse, (
+            f"first o_drop in cycle {port_pulses[:1]}, model {model_pulse}")
+        assert all(count == 1 for count in drops_after[:-1]), drops_after
+        await env.idle(DEPTH + LATENCY + 2)
+        await env.drain()
+    env.finish(minimum_beats=rounds * 20)
+
+
+@cocotb.test()
+async def test_soft_reset_reads_in_flight(dut):
+    """Soft resets under continuous input while reads are in flight: a beat
+    presented and not accepted stays until it is accepted, every other held
+    block is flushed, nothing is written during the soft reset, and the next
+    block written carries the discontinuity bit."""
+    rng = np.random.default_rng(SEED + 6)
+    env = OutEnv(dut, "soft reset with reads in flight", rng)
+    await env.start()
+    await env.reset()
+    cases = 16 if SHORT else 48
+    kept = 0
+    unpresented_flushed = 0
+    for case in range(cases):
+        pattern = case % 4
+        run = int(rng.integers(1, 3 * LATENCY))
+        for step in range(run):
+            if pattern == 0:
+                tready = 1
+            elif pattern == 1:
+                tready = int(rng.random() < 0.7)
+            elif pattern == 2:
+                tready = 0 if step < run - 1 else 1
+            else:
+                tready = int(step % 3 != 2)
+            await env.run_cycle(env.block(tready=tready))
+
+        model = env.model
+        presented = model.presentable()
+        head = model.queue[0] if presented else None
+        held = model.held()
+        young = sum(1 for entry in model.queue if entry.cycle > model.cycle - LATENCY)
+        soft_tready = int(rng.integers(0, 2))
+        _, events = await env.run_cycle(env.block(valid=int(rng.integers(0, 2)), soft_rst=1,
+                                                  tready=soft_tready))
+        assert events.written is None and not events.dropped
+        if presented and not soft_tready:
+            assert model.queue == [head], "the presented beat was not kept"
+            kept += 1
+        else:
+            assert not model.queue, "blocks survived the soft reset"
+        taken = 1 if events.accepted is not None else 0
+        assert len(events.flushed) == held - taken - len(model.queue)
+        unpresented_flushed += min(young, len(events.flushed))
+
+        for _ in range(int(rng.integers(0, 3))):
+            await env.run_cycle(env.block(valid=int(rng.integers(0, 2)), soft_rst=1,
+                                          tready=int(rng.integers(0, 2))))
+        for _ in range(int(rng.integers(0, 3))):
+            await env.run_cycle(env.block(valid=0, tready=0))
+        _, events = await env.run_cycle(env.block(tready=int(rng.integers(0, 2))))
+        assert events.written is not None and events.written.disc == 1
+    await env.drain()
+    dut._log.info(f"{cases} soft resets, {kept} kept a presented beat, {unpresented_flushed} "
+                  f"blocks flushed before they could be presented")
+    assert kept >= cases // 4 and unpresented_flushed >= cases
+    env.finish(minimum_beats=cases)
