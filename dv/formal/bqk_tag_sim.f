@@ -2,6 +2,7 @@ rtl/bqk_pkg.sv
 rtl/bqk_ram_1r1w.sv
 rtl/bqk_rf_macro_model.sv
 rtl/bqk_regs_counters.sv
+rtl/bqk_regs_shadow.sv
 rtl/bqk_regs.sv
 rtl/bqk_agc.sv
 rtl/bqk_ingress.sv
@@ -26,6 +27,7 @@ rtl/bqk_cpr.sv
 rtl/bqk_lms_error.sv
 rtl/bqk_lms_gradient.sv
 rtl/bqk_lms_power.sv
+rtl/bqk_lms_block_power.sv
 rtl/bqk_lms_guard.sv
 rtl/bqk_lms.sv
 rtl/bqk_mse_log_table.sv
@@ -33,6 +35,7 @@ rtl/bqk_mse_recip_table.sv
 rtl/bqk_mse.sv
 rtl/bqk_demap_region_table.sv
 rtl/bqk_demap.sv
+rtl/bqk_out_fifo.sv
 rtl/bqk_out.sv
 rtl/bqk_top.sv
 dv/formal/bqk_tag_formal.sv
