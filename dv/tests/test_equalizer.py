@@ -534,6 +534,8 @@ async def test_latency(dut):
     dut._log.info(f"ADC slot to NCO output {env.tag_latency} cycles, NCO output to o_tdata "
                   f"{seen}, ADC to o_tdata {total} cycles (limit {LATENCY_LIMIT})")
     assert len(seen) == 1, f"latency is not fixed: {seen}"
+    expected = out_model.top_latency(LANES)
+    assert total[0] == expected, f"ADC-to-LLR latency {total[0]}, specified {expected}"
     assert total[0] <= LATENCY_LIMIT, f"ADC-to-LLR latency {total[0]} exceeds {LATENCY_LIMIT}"
 
 

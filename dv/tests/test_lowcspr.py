@@ -530,6 +530,8 @@ async def test_latency(dut):
                   f"APPLY_BUSY high for {sorted(set(env.busy_runs))} cycles")
     env.finish(minimum=50)
     assert len(seen) == 1, f"latency is not fixed: {seen}"
+    expected = out_model.top_latency(LANES, LOW_CSPR)
+    assert seen == [expected], f"ADC-to-o_tdata latency {seen}, specified {expected}"
 
 
 async def pulse_rst_n(env, length, setup_in_reset):
