@@ -270,6 +270,45 @@ def reference(model, i, q):
     return model.scale * np.fft.fft(values, axis=-1)
 
 
+def literal(model, i, q):
+    """One vector point by point, in the order the notes write the steps."""
+    size = model.size
+    points = [(int(b), int(a)) if model.inverse else (int(a), int(b)) for a, b in zip(i, q)]
+    x = [[a << model.guard, b << model.guard] for a, b in points]
+    total = model.frac + model.shift
+    for length in pair_lengths(size):
+        quarter = length // 4
+        for base in range(0, size, length):
+            for n3 in range(quarter):
+                x0, x1, x2, x3 = (x[base + n3 + c * quarter] for c in range(4))
+                u0 = [x0[0] + x2[0], x0[1] + x2[1]]
+                u1 = [x1[0] + x3[0], x1[1] + x3[1]]
+                u2 = [x0[0] - x2[0], x0[1] - x2[1]]
+                u3 = [x1[1] - x3[1], -(x1[0] - x3[0])]
+                x[base + n3] = [u0[0] + u1[0], u0[1] + u1[1]]
+                x[base + n3 + quarter] = [u0[0] - u1[0], u0[1] - u1[1]]
+                x[base + n3 + 2 * quarter] = [u2[0] + u3[0], u2[1] + u3[1]]
+                x[base + n3 + 3 * quarter] = [u2[0] - u3[0], u2[1] - u3[1]]
+            if length > 4:
+                for offset in range(length):
+                    exponent = (offset % quarter) * QUARTER_EXPONENT[offset // quarter]
+                    angle = 2.0 * math.pi * exponent / length
+                    c_r = int(round_half_away(2.0**model.frac * math.cos(angle)))
+                    c_i = int(round_half_away(-(2.0**model.frac) * math.sin(angle)))
+                    a, b = x[base + offset]
+                    x[base + offset] = [(c_r * a - c_i * b + (1 << (total - 1))) >> total,
+                                        (c_i * a + c_r * b + (1 << (total - 1))) >> total]
+    if model.bits % 2:
+        for t in range(size // 2):
+            first, second = x[2 * t], x[2 * t + 1]
+            x[2 * t] = [first[0] + second[0], first[1] + second[1]]
+            x[2 * t + 1] = [first[0] - second[0], first[1] - second[1]]
+    result = [x[int(position)] for position in bit_reverse(size)]
+    real = np.array([point[0] for point in result], dtype=object)
+    imag = np.array([point[1] for point in result], dtype=object)
+    return (imag, real) if model.inverse else (real, imag)
+
+
 def random_ports(rng, model, rows):
     high = 1 << (model.in_w - 1)
     return (rng.integers(-high, high, (rows, model.size)), rng.integers(-high, high, (rows, model.size)))
@@ -315,6 +354,15 @@ def self_check(sizes, rows, seed):
             error = float(np.max(np.abs(seen - expected)) / np.max(np.abs(expected)))
             expect(error < 1e-9, f"N = {size} inverse {inverse}: F = 40 against numpy.fft, "
                                  f"largest error {error:.1e} of the peak")
+
+        # the vectorized steps against the notes' loops, point by point
+        for model in (forward_model(size), inverse_model(size), Fft(size, 7, 1, 1, 0), Fft(size, 12, 3, 2, 1)):
+            i, q = random_ports(rng, model, 3)
+            vector_i, vector_q = model(i, q)
+            same = all(np.array_equal(vector_i[row], literal_i) and np.array_equal(vector_q[row], literal_q)
+                       for row, (literal_i, literal_q) in enumerate(literal(model, *pair) for pair in zip(i, q)))
+            expect(same, f"N = {size} IN_W {model.in_w} GUARD {model.guard} SHIFT {model.shift} "
+                         f"INVERSE {model.inverse}: vectorized model equals the point-by-point loops")
 
         # the compensator's settings with F = 12
         for model in (forward_model(size), inverse_model(size)):

@@ -20,7 +20,7 @@ OUT_W = MODEL.out_w
 LATENCY = MODEL.latency
 HIGH = (1 << (IN_W - 1)) - 1
 LOW = -(1 << (IN_W - 1))
-SHORT = N > 64  # the 256-point runs are kept shorter
+SHORT = N > 64  # the larger transforms get fewer random vectors
 PERIOD_PS = 2500
 FIELD_SIGMA = 128 * np.sqrt(1.0 / 22.0)  # one component of the 3.7 field at 10 dB CSPR
 RESET_CYCLES = 3
@@ -103,7 +103,7 @@ class FftBench:
         valid = np.array([entry.valid for entry in entries], dtype=bool)
         rst_n = np.array([entry.rst_n for entry in entries], dtype=bool)
         first_reset = int(np.argmin(rst_n))
-        assert not rst_n[first_reset], "a run must start with a reset"
+        assert not rst_n[first_reset], "a run needs a reset before its checks"
 
         # o_valid(c + LATENCY) = i_valid(c) and i_rst_n from c to c + LATENCY - 1
         expected_valid = np.zeros(count, dtype=bool)
@@ -218,7 +218,7 @@ async def test_full_scale(dut):
     each step of the transform to the edge of its width."""
     rng = np.random.default_rng(SEED + 1)
     entries = reset_entries()
-    bins = sorted({0, 1, 3, N // 4, N // 2, N - 1, int(rng.integers(5, N - 5))})
+    bins = sorted({0, 1, 3, N // 4, N // 2, N - 1, int(rng.integers(0, N))})
     for frequency in bins:
         entries.append(tone(frequency))
         entries.append(tone(frequency, real_only=True))
