@@ -10,6 +10,7 @@ from cocotb.utils import get_sim_time
 
 from apb import ApbMaster
 from model import equalizer as eq
+from model import out as out_model
 from model import regs as rm
 from model import stimulus, targets
 from test_equalizer import EqEnv
@@ -29,7 +30,7 @@ TUSER_SLIP = 2
 MSE_ENTER_RESET = rm.SHADOWS[rm.LMS_MSE_ENTER][0]  # -16 dB
 CARRIER_SHIFT_RESET = rm.SHADOWS[rm.CARRIER_CTRL][0] >> 4
 BUFFER_DEPTH = 8
-LATENCY_14 = 47  # ADC port to o_tdata at 14 lanes, design notes
+LATENCY_14 = out_model.top_latency(14)  # ADC port to o_tdata at 14 lanes
 
 # Blocks allowed from the end of a soft reset to decision-directed mode. The
 # phase tracker settles in tens of blocks and the running MSE needs a few of
@@ -569,8 +570,9 @@ async def test_swap_discontinuity(dut):
     await env.wait_not_busy()
     mark = len(env.beats)
     tag = await env.apply({rm.FFE_CTRL: bank})
-    arrival = tag + LATENCY_14 - 2  # the swapped block reaches the buffer
+    arrival = tag + LATENCY_14 - out_model.LATENCY  # the swapped block reaches the buffer
     stall_cycles = 30
+    fewest, most = (stall_cycles - BUFFER_DEPTH + out_model.LATENCY + extra for extra in (-4, 1))
     stall_start = arrival - 15
     env.tready = lambda cycle: 0 if stall_start <= cycle < stall_start + stall_cycles else 1
     await env.cycles(stall_start + stall_cycles + 60 - env.cycle_now())
@@ -583,7 +585,7 @@ async def test_swap_discontinuity(dut):
         u & TUSER_DISC for u in users) else None
     disc_count = sum(1 for user in users if user & TUSER_DISC)
     ok = (first_disc == BUFFER_DEPTH and disc_count == 1
-          and stall_cycles - BUFFER_DEPTH - 2 <= drops <= stall_cycles - BUFFER_DEPTH + 3
+          and fewest <= drops <= most
           and irq & (1 << rm.IRQ_DROP) and not env.stability_errors)
     env.log(f"stall cycles {stall_start}..{stall_start + stall_cycles - 1}, swap tag {tag}, "
             f"swapped block reaches the buffer near {arrival}; drops {drops}; beats after the "
@@ -595,8 +597,8 @@ async def test_swap_discontinuity(dut):
     record("swap_discontinuity", "discontinuity beats after the stall", disc_count, 1,
            disc_count == 1)
     record("swap_discontinuity", f"DROP_COUNT for a {stall_cycles}-cycle stall", drops,
-           f"{stall_cycles - BUFFER_DEPTH - 2}..{stall_cycles - BUFFER_DEPTH + 3}",
-           stall_cycles - BUFFER_DEPTH - 2 <= drops <= stall_cycles - BUFFER_DEPTH + 3)
+           f"{fewest}..{most}",
+           fewest <= drops <= most)
     if not ok:
         failures.append("stall")
     seconds = env.finish()
