@@ -30,7 +30,8 @@ module bqk_log
   localparam int signed EXP_STEP = 181704;  // 0.5 ln 2 in units of 2^-19
   localparam int signed IREF_EXP = $clog2(IREF);
   localparam logic [SUM_W-1:0] OUT_ROUND = SUM_W'(1 << (OUT_SHIFT - 1));
-  localparam logic [INT_W-1:0] FLOOR_RESET = INT_W'(1);
+  localparam logic [INT_W-1:0] FLOOR_RESET = INT_W'(64);
+  localparam logic [INT_W-1:0] FLOOR_MIN = INT_W'(1);
   localparam int unsigned PIPE = 5;
 
   // FLOOR CLAMP
@@ -47,7 +48,7 @@ module bqk_log
   end
 
   assign floor_level = i_apply ? i_cfg.floor_level : floor_r;
-  assign floor_min   = (floor_level == '0) ? FLOOR_RESET : floor_level;
+  assign floor_min   = (floor_level == '0) ? FLOOR_MIN : floor_level;
 
   logic [LANES-1:0][INT_W-1:0] x_r;
   logic [LANES-1:0]            clamp_r;

@@ -38,6 +38,7 @@ module bqk_regs_shadow
 
   // Write clamps
   localparam logic [INT_W-1:0] FLOOR_MIN = INT_W'(1);
+  localparam logic [INT_W-1:0] FLOOR_RESET = INT_W'(64);
   localparam logic [INT_W-1:0] FLOOR_MAX = INT_W'((1 << (INT_W - 1)) - 1);
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_MIN = HOLDOFF_W'(D_LMS);
   localparam logic [3:0] AGC_SHIFT_MIN = 4'd3;  // smallest stable gain loop shift
@@ -55,7 +56,7 @@ module bqk_regs_shadow
           use_set: 1'b0,
           freeze: 1'b0
       },
-      log: '{floor_level: INT_W'(1)},
+      log: '{floor_level: FLOOR_RESET},
       carrier: '{level_set: '0, loop_shift: 4'd7, use_set: 1'b0, freeze: 1'b0},
       nco: '{freq: '0},
       ffe: '{bank_sel: 1'b0},

@@ -86,7 +86,7 @@ generator in ``rtl/gen``.
 Settings
 --------
 
-``floor_level`` resets to 1 with ``i_rst_n`` and is kept through a soft
+``floor_level`` resets to 64 with ``i_rst_n`` and is kept through a soft
 reset. The tagged block's own samples are clamped with the new floor.
 
 Floor setting

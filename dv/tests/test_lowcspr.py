@@ -724,7 +724,8 @@ async def test_phase_wrap_at_seam(dut):
                     crossings.append(cycle)
             last["cycle"], last["data"] = cycle, phase.data
     env.watchers.append(watch)
-    await env.apply({rm.AGC_CTRL: 0x92, rm.AGC_GAIN_SET: gain})
+    # The seam steps pass through intensities that the reset floor would clamp
+    await env.apply({rm.AGC_CTRL: 0x92, rm.AGC_GAIN_SET: gain, rm.LOG_FLOOR: 1})
     await env.cycles(count * 4 + 40)
     env.background = env.idle_source()
     await env.drain()

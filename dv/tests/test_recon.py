@@ -468,7 +468,8 @@ async def test_phase_wrap_at_seam(dut):
                     crossings.append(cycle)
             last["cycle"], last["data"] = cycle, expected.data
     env.watchers.append(watch_phase)
-    await env.apply({rm.AGC_CTRL: 0x82, rm.AGC_GAIN_SET: gain})
+    # The seam steps pass through intensities that the reset floor would clamp
+    await env.apply({rm.AGC_CTRL: 0x82, rm.AGC_GAIN_SET: gain, rm.LOG_FLOOR: 1})
     await env.cycles(12 * 4 * 2 if SHORT else 30 * 4 * 2)
     env.background = env.idle_source()
     await env.drain()

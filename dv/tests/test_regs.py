@@ -702,7 +702,8 @@ async def test_hard_reset(dut):
         first_high = env.cycle_now()
         result = await transfer
         done = env.last_access()
-        assert result.data == 1, f"LOG_FLOOR after reset read 0x{result.data:x}"
+        assert result.data == rm.SHADOWS[rm.LOG_FLOOR][0], \
+            f"LOG_FLOOR after reset read 0x{result.data:x}"
         assert done.cycle == first_high + 1, (
             f"transfer completed in cycle {done.cycle}, reset ended before {first_high}")
         await env.cycles(T_TAG + 4)
