@@ -156,7 +156,7 @@ module bqk_fft
   assert property (@(posedge i_clk) !i_rst_n |=> !o_valid)
   else $error("FFT valid not reset");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_rst_n |-> ##LATENCY o_valid)
   else $error("FFT valid lost in the pipeline");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(i_valid, LATENCY))

@@ -87,7 +87,7 @@ module bqk_fft_stage
           .SHIFT   (SHIFT)
       ) u_twiddle (
           .i_clk  (i_clk),
-          .i_valid(valid_r[1]),
+          .i_valid(valid_r[1] && i_rst_n),
           .i_i    (butterfly_i[position]),
           .i_q    (butterfly_q[position]),
           .o_i    (o_i[position]),

@@ -4,7 +4,7 @@ import time
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from model import fft
 
@@ -118,6 +118,10 @@ class FftBench:
                                  np.array([entries[s].q for s in sources]))
             expected = {source: (out_i[row], out_q[row]) for row, source in enumerate(sources)}
 
+        # Hold reset from time zero, so that the first edge already sees it
+        self.dut.i_rst_n.value = 0
+        self.dut.i_valid.value = 0
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(self.dut.i_clk, PERIOD_PS, unit="ps").start())
         for cycle, entry in enumerate(entries):
             self.dut.i_rst_n.value = entry.rst_n
