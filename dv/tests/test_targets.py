@@ -10,6 +10,7 @@ from cocotb.utils import get_sim_time
 
 from apb import ApbMaster
 from model import float_rx, stimulus, targets
+from model import out as out_model
 from model import regs as rm
 
 LANES = int(os.environ.get("BQK_LANES", "140"))
@@ -425,7 +426,8 @@ async def test_throughput_latency(dut):
     env.log(f"{seconds:.1f} s wall")
 
     measured = sorted(set(latency for latency in latencies if latency is not None))
-    latency_ok = len(measured) == 1 and None not in latencies
+    specified = out_model.top_latency(LANES, LOW_CSPR)
+    latency_ok = measured == [specified] and None not in latencies
     if not LOW_CSPR:
         latency_ok = latency_ok and measured[0] <= LATENCY_LIMIT
     throughput_ok = not bubbles and beats == last_adc - first_beat
@@ -434,7 +436,8 @@ async def test_throughput_latency(dut):
     record_result("throughput_latency", "beats per cycle after fill",
                   f"{beats}/{last_adc - first_beat}", "1", "beats", throughput_ok)
     record_result("throughput_latency", "ADC-to-LLR latency", ",".join(map(str, measured)) or "none",
-                  "fixed" if LOW_CSPR else f"fixed, <= {LATENCY_LIMIT}", "cycles", latency_ok)
+                  f"fixed, {specified}" + ("" if LOW_CSPR else f", <= {LATENCY_LIMIT}"), "cycles",
+                  latency_ok)
     record_result("throughput_latency", "MSE register with the float taps",
                   f"{targets.db(max(float_taps_mse, 1) / 65536):.2f}", "-", "dB", True)
     record_result("throughput_latency", "wall time", f"{seconds:.1f}", "-", "s", True)
