@@ -58,6 +58,7 @@ class Suite:
         self.seconds = 0.0
         self.status = "not run"
         self.failed = []
+        self.passed = []
         self.notes = []
 
 
@@ -283,6 +284,7 @@ def check_results(suite, settings, exit_code, work, coverage):
             unplaced += 1
     suite.tests = sum(1 for case in cases if not case[2])
     suite.failed = [case[0] for case in cases if case[1]]
+    suite.passed = [case[0] for case in cases if not case[1] and not case[2]]
     if unplaced:
         suite.failed.append(f"({unplaced} simulator errors outside any test)")
     if exit_code != 0 and not error_times and not suite.failed:
@@ -295,10 +297,12 @@ def check_results(suite, settings, exit_code, work, coverage):
 
 def accept(suite, known):
     """Mark known failures, and return True where the suite's result is acceptable."""
+    listed = [key for key in [f"{suite.name}::{test}" for test in suite.passed] if key in known]
+    if suite.status == "pass" and suite.name in known:
+        listed.append(suite.name)
+    if listed:
+        suite.notes.append("listed as known failing but passed: " + ", ".join(listed))
     if suite.status == "pass":
-        listed = [key for key in known if key.partition("::")[0] == suite.name]
-        if listed:
-            suite.notes.append("listed as known failing but passed: " + ", ".join(listed))
         return True
     if suite.name in known:
         suite.known = suite.failures
