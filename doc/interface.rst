@@ -449,9 +449,9 @@ reserved.
    * - 0x10C
      - ``LOG_FLOOR``
      - SH
-     - 64
-     - [11:0] intensity floor, 1 to 2047 (reset 64, a quarter of the
-       AGC target, from the sweep in the log notes)
+     - 1
+     - [11:0] intensity floor, 1 to 2047 (64 once the AGC gain has
+       settled, see the log notes)
    * - 0x110
      - ``CARRIER_CTRL``
      - SH

@@ -30,7 +30,7 @@ module bqk_log
   localparam int signed EXP_STEP = 181704;  // 0.5 ln 2 in units of 2^-19
   localparam int signed IREF_EXP = $clog2(IREF);
   localparam logic [SUM_W-1:0] OUT_ROUND = SUM_W'(1 << (OUT_SHIFT - 1));
-  localparam logic [INT_W-1:0] FLOOR_RESET = INT_W'(64);
+  localparam logic [INT_W-1:0] FLOOR_RESET = INT_W'(1);
   localparam logic [INT_W-1:0] FLOOR_MIN = INT_W'(1);
   localparam int unsigned PIPE = 5;
 

@@ -38,7 +38,7 @@ module bqk_regs_shadow
 
   // Write clamps
   localparam logic [INT_W-1:0] FLOOR_MIN = INT_W'(1);
-  localparam logic [INT_W-1:0] FLOOR_RESET = INT_W'(64);
+  localparam logic [INT_W-1:0] FLOOR_RESET = INT_W'(1);
   localparam logic [INT_W-1:0] FLOOR_MAX = INT_W'((1 << (INT_W - 1)) - 1);
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_MIN = HOLDOFF_W'(D_LMS);
   localparam logic [3:0] AGC_SHIFT_MIN = 4'd3;  // smallest stable gain loop shift

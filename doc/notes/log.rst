@@ -86,7 +86,7 @@ generator in ``rtl/gen``.
 Settings
 --------
 
-``floor_level`` resets to 64 with ``i_rst_n`` and is kept through a soft
+``floor_level`` resets to 1 with ``i_rst_n`` and is kept through a soft
 reset. The tagged block's own samples are clamped with the new floor.
 
 Floor setting
@@ -233,9 +233,20 @@ values:
      - +0.08
      - +0.05
 
-We choose 64 for the reset value of ``LOG_FLOOR`` in both builds. It gains
-0.36 dB on the 2-sps reference link and 1.37 dB on the low-CSPR one, where
-48 is better by only 0.04 dB. At every CSPR swept, from 4 to 14 dB, it is
-within 0.26 dB of the best floor of the sweep. A floor of 96 would gain
-another 0.26 dB on the 2-sps reference link but lose 0.6 dB on the
-low-CSPR one. Firmware can lower the floor for links below 6 dB CSPR.
+With the AGC gain settled, 64 is the best single floor for both builds.
+It gains 0.36 dB on the 2-sps reference link and 1.37 dB on the low-CSPR
+one, where 48 is better by only 0.04 dB. At every CSPR swept, from 4 to
+14 dB, it is within 0.26 dB of the best floor of the sweep. A floor of 96
+would gain another 0.26 dB on the 2-sps reference link but lose 0.6 dB on
+the low-CSPR one.
+
+The reset value stays 1 all the same. The floor is an intensity, and the
+AGC gain starts at 1.0 after ``i_rst_n`` and settles near 3.9 on the
+reference links over a few thousand blocks, so until then the mean
+intensity is well below ``IREF`` and a floor of 64 clamps a large share of
+the samples. With the reset at 64, a start from ``i_rst_n`` on the 2-sps
+reference link (``make targets``, ``convergence_140``) held an output MSE
+of about -6 dB where the same run at a floor of 1 held -11.3 dB, in the
+model and in simulation alike. We did not separate how much of that loss
+comes from the AGC transient. Firmware should write 64 once ``AGC_GAIN``
+has settled, and can lower it for links below 6 dB CSPR.

@@ -26,7 +26,7 @@ class AgcConfig:
 
 @dataclass
 class LogConfig:
-    floor_level: int = 64
+    floor_level: int = 1
 
 
 @dataclass
@@ -424,12 +424,12 @@ class Log:
 
     def __init__(self, lanes):
         self.lanes = lanes
-        self.floor = 64
+        self.floor = 1
         self.delay = Delay(self.LATENCY)
 
     def step(self, port, cycle):
         if not cycle.rst_n:
-            self.floor = 64
+            self.floor = 1
         elif port.apply:
             self.floor = cycle.pending.log.floor_level
         if port.data is not None:

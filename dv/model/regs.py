@@ -79,7 +79,7 @@ SHADOWS = {
     AGC_CTRL: (0x90, 0xF3),
     AGC_GAIN_SET: (0x100, 0xFFF),
     DARK_LEVEL: (0, 0xFF),
-    LOG_FLOOR: (64, 0xFFF),
+    LOG_FLOOR: (1, 0xFFF),
     CARRIER_CTRL: (0x70, 0xF3),
     CARRIER_SET: (0, 0x3FF),
     NCO_FREQ: (0, 0xFFFFFFFF),

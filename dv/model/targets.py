@@ -232,7 +232,7 @@ INTERP_TAPS = 11
 DECIM_TAPS = 7
 INTERP_PASSBAND = 0.025  # cycles per sample at 4 samples per symbol, 2.8 GHz
 DECIM_PASSBAND = 0.1375  # signal band edge at roll-off 0.1, 15.4 GHz
-LOG_FLOOR_RESET = 64 / 256  # LOG_FLOOR reset value over IREF
+LOG_FLOOR_RESET = 1 / 256  # LOG_FLOOR reset value over IREF
 
 
 def upsampler_filters():
