@@ -104,6 +104,21 @@ targets: check-tools
 	$(SIM_ENV) $(PYTHON) dv/run_suites.py --build $(BUILD)/targets \
 	  --suites-file dv/tests/targets.tsv -j $(JOBS) --timeout $(TARGETS_TIMEOUT)
 
+# MODEL STUDIES
+# Runs of the bit-exact and floating-point models alone, whose results the
+# LMS, log and upsampler notes quote (not in CI). lms-startup fails while a
+# start-up case of the study misses.
+.PHONY: lms-startup field-budget floor-sweep
+
+lms-startup:
+	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/lms_startup.py --build $(BUILD)/lms-startup
+
+field-budget:
+	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/field_budget.py --build both --floor 1 --cache $(BUILD)/stimulus
+
+floor-sweep:
+	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/floor_sweep.py --cache $(BUILD)/stimulus
+
 mutants: check-tools
 	$(SIM_ENV) $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants \
 	  -j $(JOBS) --timeout $(SUITE_TIMEOUT)

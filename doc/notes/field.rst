@@ -139,8 +139,8 @@ floating-point receiver. On the reference link (16-QAM, 10 dB CSPR, 20 dB
 SNR, seed 48, 40,000 symbols, ``LOG_FLOOR`` of 1) the unit alone, with
 float stages around it, measures -39.3 dB, against -51.6 dB for the log
 unit and -50.3 dB for the Hilbert FIR, and the bit-exact chain from the
-ADC measures -39.0 dB (``python3 dv/model/field_budget.py --build 2sps
---floor 1``). The rounding of I and Q to 3.7 alone accounts for -39.5 dB,
+ADC measures -39.0 dB (``make field-budget``, which runs both builds at a
+floor of 1). The rounding of I and Q to 3.7 alone accounts for -39.5 dB,
 two roundings of 1/128 against a signal power of 1/11 of the mean
 intensity. The low-CSPR build has the same limit, -42.1 dB at 6 dB CSPR,
 and the upsampler's notes give its budget.

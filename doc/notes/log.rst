@@ -99,7 +99,7 @@ samples. A higher floor limits that error, at the cost of a bounded
 amplitude error on the clamped samples, so the best floor is well above
 one LSB at low CSPR.
 
-We swept ``LOG_FLOOR`` with ``python3 dv/model/floor_sweep.py`` on the
+We swept ``LOG_FLOOR`` with ``make floor-sweep`` on the
 reference link of each build (16-QAM, 20 dB SNR, roll-off 0.1, 10 dB CSPR
 for the 2-sps build and 6 dB for the low-CSPR build, seeds 48 and 49 of
 40,000 symbols each). The bit-exact chain of the reconstruction model runs

@@ -610,8 +610,7 @@ Error budget
 
 The target tests compare the field at the output of ``bqk_field`` and the
 baseband at the FFE input with the floating-point receiver of the same tap
-counts. We split that error by stage with ``python3
-dv/model/field_budget.py --build lowcspr --floor 1``. The script runs the
+counts. We split that error by stage with ``make field-budget``. The script runs the
 arithmetic of the reconstruction model on the whole reference link
 (16-QAM, 6 dB CSPR, 20 dB SNR, roll-off 0.1, seed 48, 40,000 symbols,
 ``LOG_FLOOR`` of 1) and the float receiver stage by stage. Each stage is
