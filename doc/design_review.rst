@@ -7,7 +7,9 @@ plan against the requirements added DR-13 to DR-17. Reading the landed
 design, its tests and its known issues added DR-18 to DR-20, and a review of
 the low-CSPR extension and the loop changes, worked case by case through the
 changed specification by a reviewer who had no part in them, added DR-21 to
-DR-25. Each row gives the
+DR-25. A review of the radius-directed change, the output prefetch and the
+dispersion compensation option added DR-26 to DR-30, and the measurements
+of the same changes added DR-31 to DR-33. Each row gives the
 failing case, its severity, the fix or the reason for none, and the test or
 run that covers it.
 
@@ -123,9 +125,9 @@ run that covers it.
      - The output buffer takes 2 to 3 cycles through a synchronous RAM, not
        the 1 cycle budgeted.
      - low
-     - The budget allows 2 cycles.
-     - ``out`` latency of 2 cycles, and the ADC-to-LLR latency of 45 cycles
-       at 140 lanes (``make targets``) and 47 at 14 lanes (``equalizer``).
+     - The budget allows 2 cycles. Since DR-27 the buffer takes 4.
+     - ``out`` latency of 4 cycles, and the ADC-to-LLR latency of 47 cycles
+       at 140 lanes (``make targets``) and 49 at 14 lanes (``equalizer``).
    * - DR-13
      - At 140 lanes the gradient sums 10 errors, so at k = 6 the delayed
        loop gain is past the delayed-LMS limit for ``D_LMS`` near 20, while
@@ -243,3 +245,89 @@ run that covers it.
        is already past the FFE when the soft reset starts is still counted
        but loses its flag.
      - Not tested. Listed in the README's known issues.
+   * - DR-26
+     - The nearest-ring error has a second stable output gain near 0.35,
+       where every symbol falls inside the inner ring. A start-up with much
+       ISI settles there first, and the MSE against the decisions then reads
+       lower than at convergence, so an MSE threshold alone switches to
+       decision-directed mode in the collapse and stays.
+     - high
+     - The radius-directed error carries a common-scale term, twice the
+       block power's distance from ``Es``, and entering decision-directed
+       mode also needs the running power inside ``LMS_POWER_WINDOW``. A
+       power below the window sends the engine back.
+     - ``startup_14`` and ``startup_lowcspr_14`` (gain 0.35, a start 10 dB
+       above steady state, the window edges, forced radius-directed mode),
+       ``lms_target_140`` and ``lms_target_lowcspr_140`` (8,000 blocks of
+       forced radius-directed mode, start-up from ``i_rst_n``) and ``make
+       lms-startup``. The gain-0.35 start passes in the 2-sps build. The
+       starts with much ISI and the low-CSPR gain-0.35 start fail and are
+       listed in ``dv/tests/known_failing.tsv``.
+   * - DR-27
+     - A prefetch that reads ahead of ``i_tready`` loses its data after a
+       one-cycle stall, so three entries go per stall, ``o_tvalid`` drops
+       for two cycles and the third isolated stall under continuous input
+       drops a block.
+     - medium
+     - Reads are issued from registered state against a credit count into a
+       4-entry flop FIFO at the port, whose entries count within the 8
+       blocks. ``i_tready`` pops only the FIFO, and a soft reset cancels the
+       reads in flight.
+     - ``out_14`` and ``out_140`` (isolated one-cycle stalls, soft resets
+       with reads in flight), the output buffer proof with the 4-cycle
+       presentation rule (``make formal``) and the latency tests.
+   * - DR-28
+     - The 14-lane builds with dispersion compensation are about 190,000
+       cells larger than the plan first said, because the unit scales with
+       ``CDC_N``, not ``LANES``.
+     - medium
+     - The plan states the sizes and keeps whole layouts at 14 lanes, with
+       ``bqk_cdc`` alone at a layout-only ``CDC_OVERLAP`` of 16 as the
+       fallback.
+     - Not covered yet. The option is not built. A synthesis of the FFT
+       alone at 256 points gave 505,441 cells (forward) and 731,286 cells
+       (inverse).
+   * - DR-29
+     - A reset bank with no delay and loaded banks with a delay in H would
+       repeat 29 symbols at the first swap, with no flag.
+     - medium
+     - Every bank, the reset bank included, delays the stream by exactly
+       ``CDC_DELAY``, and H is centred on zero.
+     - Not covered yet. The option is not built.
+   * - DR-30
+     - A bank with a mean ``|H|²`` other than one would change the LMS loop
+       gain if the power were measured before the compensator.
+     - low
+     - The LMS measures the power of the FFE input blocks, which in a
+       compensated build is after the compensator.
+     - Not covered yet. The option is not built.
+   * - DR-31
+     - The floating-point receiver's half-band interpolator had a pass band
+       edge four times the design's and no unit-gain constraint at DC, so
+       the low-CSPR field error against it read -18.1 dB.
+     - medium
+     - The floating-point receiver designs its filters by the upsampler's
+       own rule in floating point.
+     - ``make field-budget`` (the bit-exact chain at -41.2 dB of field
+       error against the corrected receiver) and the field error row of
+       ``make targets``.
+   * - DR-32
+     - The reset ``LMS_MSE_ENTER`` and ``LMS_MSE_EXIT`` (-16 and -12 dB)
+       were never reached on the reference links, whose equalized MSE is
+       about -12 dB, so the LMS stayed in radius-directed mode at reset.
+     - high
+     - The reset values are -11 and -9 dB, which the power window makes
+       safe against a collapsed gain.
+     - ``lms_target_140`` and ``lms_target_lowcspr_140``
+       (``test_reset_startup``): both builds reach decision-directed mode
+       from ``i_rst_n`` with every register but ``NCO_FREQ`` at its reset.
+   * - DR-33
+     - A reset ``LOG_FLOOR`` of 64, the best floor of the sweep with a
+       settled AGC, clamps much of the signal while the AGC gain settles
+       after ``i_rst_n``, and a start from reset on the 2-sps reference link
+       held an output MSE about 5 dB worse than at a floor of 1.
+     - medium
+     - The reset stays 1, and the log notes tell firmware to write 64 once
+       the AGC gain has settled.
+     - ``make floor-sweep``, and the ``convergence_140`` run at both floors.
+       How much of the loss comes from the AGC transient was not measured.
