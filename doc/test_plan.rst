@@ -16,7 +16,8 @@ Each suite is one line of ``dv/tests/suites.tsv`` and runs at 14 and 140
 lanes, with these exceptions. ``loops`` runs at 140 lanes in each build.
 ``counters`` and ``release`` run at 14 lanes in each build, and
 ``lowcspr_features`` at 14 lanes. ``regs`` also runs at 14 lanes in the
-low-CSPR build. ``make test`` runs them all in parallel and records each
+low-CSPR build, and ``startup`` at 14 lanes in each build. ``fft`` runs at
+the transform sizes and settings named in its rows. ``make test`` runs them all in parallel and records each
 suite's wall time. The 140-lane
 target measurements are in ``dv/tests/targets.tsv`` and run with
 ``make targets``.
@@ -34,9 +35,11 @@ target measurements are in ``dv/tests/targets.tsv`` and run with
    * - ``out``
      - ``bqk_out``
      - random blocks and gaps under random TREADY, stalls past 8 blocks with
-       drops, discontinuity and slip flags, soft reset with TVALID high and
-       TREADY low, ``i_rst_n`` under traffic, TKEEP, TLAST and the fixed
-       latency, every cycle against the model
+       drops, isolated one-cycle stalls under continuous input up to the
+       first drop at 8 held blocks, discontinuity and slip flags, soft reset
+       with TVALID high and TREADY low and with reads in flight, ``i_rst_n``
+       under traffic, TKEEP, TLAST and the fixed latency, every cycle against
+       the model
    * - ``recon``
      - ``bqk_top``
      - units 1 to 5 at their output ports every cycle: random traffic,
@@ -99,12 +102,32 @@ target measurements are in ``dv/tests/targets.tsv`` and run with
      - ``bqk_top``
      - the AGC and carrier loops after a 3 dB intensity step at the smallest
        and largest ``LOOP_SHIFT``, bit for bit against the model
+   * - ``startup``
+     - ``bqk_top`` in each build
+     - the LMS at its reset settings on the reference link from taps scaled
+       to a gain of 0.35 and from taps 10 dB above steady state, the power
+       window's edges, a window with ``LOW`` above ``HIGH``, the return to
+       radius-directed mode below the window, and 2,000 blocks of forced
+       radius-directed mode, every beat against the model
+   * - ``fft``
+     - ``bqk_fft``
+     - impulses, full-scale tones, rails, uniform and Gaussian random
+       vectors, gaps in valid and resets at power-up and in mid-stream, in
+       both directions, every vector against the bit-exact FFT model
    * - ``target`` (``make targets``)
      - ``bqk_top``
      - throughput and latency over 10,000 cycles with swaps, mode changes,
        freeze and slips, output SNR against the floating-point receiver, and
-       convergence from preloaded 40 km taps, also from a preload 4 dB above
-       steady state
+       convergence from a preload 4 dB above steady state on a clean link
+   * - ``convergence`` (``make targets``)
+     - ``bqk_top`` in each build
+     - convergence on the reference link from taps for 40 km of dispersion
+       alone, swapped in at a random sampling phase, against the steady
+       state that the LMS keeps from the least-squares float taps
+   * - ``lms_target`` (``make targets``)
+     - ``bqk_top`` in each build
+     - 8,000 blocks of forced radius-directed mode from the float taps, and
+       the start from ``i_rst_n`` with every register at its reset value
 
 Corner cases
 ------------
