@@ -38,6 +38,9 @@ def decode_shadows(shadows):
     config.lms.leak_shift = lms >> 16 & 0x1F
     config.lms.mse_enter = shadows[rm.LMS_MSE_ENTER]
     config.lms.mse_exit = shadows[rm.LMS_MSE_EXIT]
+    window = shadows[rm.LMS_POWER_WINDOW]
+    config.lms.power_low = window & 0xFF
+    config.lms.power_high = window >> 8 & 0xFF
     guard = shadows[rm.GUARD_CTRL]
     config.lms.guard_thresh = guard & 0xFF
     config.lms.guard_holdoff = guard >> 16 & 0xFF

@@ -262,8 +262,10 @@ async def test_clear_counters(dut):
     """CMD.CLEAR_COUNTERS under traffic with clips, floor hits, gaps, drops
     and mode changes, so that clears meet increments; the counters against
     the model once the pipeline is idle, then a clear of an idle pipeline."""
+    # The widest power window leaves the mode to the MSE thresholds alone
     env = await link_env(dut, "clear counters", 900 * SYMBOLS, tready=0.6,
-                         settings={rm.LMS_MSE_ENTER: 0xFFF0, rm.LMS_MSE_EXIT: 0xFFFF})
+                         settings={rm.LMS_MSE_ENTER: 0xFFF0, rm.LMS_MSE_EXIT: 0xFFFF,
+                                   rm.LMS_POWER_WINDOW: 0xFF00})
     events = count_register_events(env)
     env.background = rail_source(env, env.link.codes, 4)
     await env.cycles(120)
