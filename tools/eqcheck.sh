@@ -1,14 +1,26 @@
 #!/bin/bash
 set -uo pipefail
 
-for name in EQ_WORK EQ_REFERENCE EQ_SYNTH_NETLIST EQ_STAGES EQ_ROUTED_NETLIST EQ_TOP EQ_CLOCK \
-  EQ_LIBS EQ_WALL_S EQ_RSS_GB EQ_THREADS EQ_GOLDEN_X; do
+# EQ_JOBS picks the jobs, so that a synthesis can be proved before layout.
+jobs=${EQ_JOBS:-layout synthesis}
+for job in $jobs; do
+  case $job in
+    layout | synthesis) ;;
+    *) echo "error: unknown equivalence job $job"; exit 1 ;;
+  esac
+done
+needed="EQ_WORK EQ_REFERENCE EQ_SYNTH_NETLIST EQ_STAGES EQ_TOP EQ_CLOCK EQ_LIBS EQ_WALL_S EQ_RSS_GB EQ_THREADS EQ_GOLDEN_X"
+case " $jobs " in
+  *" layout "*) needed="$needed EQ_ROUTED_NETLIST" ;;
+esac
+for name in $needed; do
   if [ -z "${!name:-}" ]; then
     echo "error: $name is not set"
     exit 1
   fi
 done
-for file in "$EQ_REFERENCE" "$EQ_REFERENCE.boxes" "$EQ_SYNTH_NETLIST" "$EQ_ROUTED_NETLIST"; do
+files="$EQ_REFERENCE $EQ_REFERENCE.boxes $EQ_SYNTH_NETLIST ${EQ_ROUTED_NETLIST:-}"
+for file in $files; do
   [ -f "$file" ] || { echo "error: $file is missing"; exit 1; }
 done
 [ -d "$EQ_STAGES" ] || { echo "error: stages folder $EQ_STAGES is missing"; exit 1; }
@@ -90,13 +102,15 @@ report_json: 'report.json'
 JOB
 
 # LAYOUT JOB
-folder="$work/layout"
-rm -rf "$folder"
-mkdir -p "$folder/in"
-cp "$EQ_SYNTH_NETLIST" "$folder/in/synth.v"
-cp "$EQ_ROUTED_NETLIST" "$folder/in/routed.v"
-copy_libraries "$folder"
-cat > "$folder/job.yaml" <<JOB
+case " $jobs " in
+  *" layout "*)
+    folder="$work/layout"
+    rm -rf "$folder"
+    mkdir -p "$folder/in"
+    cp "$EQ_SYNTH_NETLIST" "$folder/in/synth.v"
+    cp "$EQ_ROUTED_NETLIST" "$folder/in/routed.v"
+    copy_libraries "$folder"
+    cat > "$folder/job.yaml" <<JOB
 input_paths:
   - ['in/synth.v']
   - ['in/routed.v']
@@ -111,9 +125,14 @@ budget_rss_gb: $EQ_RSS_GB
 threads: $EQ_THREADS
 report_json: 'report.json'
 JOB
+    ;;
+esac
 
 # RUN
 failed=0
-run_job layout || failed=1
-run_job synthesis || failed=1
+for job in layout synthesis; do
+  case " $jobs " in
+    *" $job "*) run_job $job || failed=1 ;;
+  esac
+done
 exit $failed

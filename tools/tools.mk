@@ -44,10 +44,27 @@ EQ_WALL_S ?= 7200
 EQ_RSS_GB ?= 12
 EQ_THREADS ?= 4
 EQ_MODE ?= replace
+# Hints of equiv-synth, the stages of its synthesis unless a trimmed copy
+# is named
+EQ_HINTS_DIR ?=
 # The reference reads x past the end of a few arrays and memories, which the
 # netlist may give any value.
 EQ_GOLDEN_X = dont_care
 EQ_RUN = $(TOOLS_DIR)/eqcheck.sh
+
+# equiv-synth proves the synthesis at PNR_LANES against its reference without
+# a layout, for example after make $(SYNTH_BUILD)/lanes14/bqk_top.v. It keeps
+# make's default goal, because this file is read before the first target.
+EQ_SAVED_GOAL := $(.DEFAULT_GOAL)
+.PHONY: equiv-synth
+equiv-synth: | check-variant check-tools
+	@test -f $(PNR_NETLIST) || { echo "error: $(PNR_NETLIST) is missing, synthesize it first"; exit 1; }
+	EQ_JOBS=synthesis EQ_WORK=$(EQ_BUILD) EQ_REFERENCE=$(dir $(PNR_NETLIST))ref.v \
+	EQ_STAGES=$(or $(EQ_HINTS_DIR),$(dir $(PNR_NETLIST))stages) EQ_SYNTH_NETLIST=$(PNR_NETLIST) \
+	EQ_TOP=$(TOP) EQ_CLOCK=i_clk EQ_WALL_S=$(EQ_WALL_S) EQ_RSS_GB=$(EQ_RSS_GB) EQ_THREADS=$(EQ_THREADS) EQ_MODE=$(EQ_MODE) \
+	EQ_LIBS="$(SLOW_LIB_FILES) $(MACRO_LIB_FILES)" EQ_GOLDEN_X=$(EQ_GOLDEN_X) \
+	$(EQ_RUN)
+.DEFAULT_GOAL := $(EQ_SAVED_GOAL)
 
 # GATE-LEVEL SIMULATION
 GATESIM_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
