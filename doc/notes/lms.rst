@@ -498,7 +498,7 @@ Results at ``k = 10`` after 4,000 blocks, gain and output MSE against the
 sent symbols over the last 100 blocks. The starts are the floating-point
 taps, the reset taps, the floating-point taps scaled by a gain, with random
 taps added up to a given output MSE, or delayed by a fraction of a symbol.
-The right gain is that of the first row (0.906 and 0.859).
+The right gain is that of the first row (0.906 and 0.856).
 
 .. list-table::
    :header-rows: 1
@@ -511,8 +511,8 @@ The right gain is that of the first row (0.906 and 0.859).
    * - floating-point taps
      - 240
      - 0.906, -11.77
-     - 269
-     - 0.859, -10.15
+     - 267
+     - 0.856, -10.18
    * - reset taps
      - 313
      - 0.878, -10.67
@@ -521,56 +521,56 @@ The right gain is that of the first row (0.906 and 0.859).
    * - gain 0.35
      - 1,116 (21 changes)
      - 0.898, -11.54
-     - 1,073 (13 changes)
-     - 0.815, -9.44
+     - 1,074 (9 changes)
+     - 0.812, -9.50
    * - gain 0.5
      - 783
      - 0.902, -11.66
-     - 741 (7 changes)
-     - 0.849, -9.99
+     - 754
+     - 0.844, -10.03
    * - gain 1.4
      - 342
      - 0.905, -11.69
-     - 376
-     - 0.861, -10.10
+     - 392
+     - 0.859, -10.18
    * - gain 1.7
      - 411
      - 0.904, -11.55
-     - 665
-     - 0.857, -10.01
+     - 680
+     - 0.858, -10.12
    * - MSE -3 dB
      - 1,192
      - 0.858, -10.21
      - never
-     - 0.763, -4.96
+     - 0.750, -4.65
    * - MSE -5 dB
      - 738
      - 0.896, -11.23
      - never
-     - 0.817, -6.47
+     - 0.808, -6.18
    * - MSE -7 dB
      - 446
      - 0.902, -11.52
-     - 1,183 (5 changes)
-     - 0.788, -8.94
+     - 392
+     - 0.836, -9.86
    * - delay T/4
      - 2,633
      - 0.821, -9.42
      - never
-     - 0.832, -7.13
+     - 0.828, -7.02
    * - delay 3T/8
      - never
      - 0.766, -4.72
      - never
-     - 0.738, -4.52
+     - 0.736, -4.50
 
 Every start reached the right gain within 0.5 dB and DD mode where its
 effective SNR came from the gain alone. No run settled in a collapsed gain.
 Starts with much ISI did not converge within 4,000 blocks, because RD
 adaptation removes ISI slowly (0.15 of the DD gain in every mode but the
 gain, see Stability) and decides many symbols onto the wrong ring below
-about 8 dB of SNR. A larger step helps only in part. With ``STEP_K = 8``
-the 2-sps link reached DD mode from the reset taps, the random-tap start at
+about 8 dB of SNR. A larger step helps only in part. In runs of the study at ``STEP_K = 8``,
+which the make target does not repeat, the 2-sps link reached DD mode from the reset taps, the random-tap start at
 -3 dB and both delays, and came within 1.3 dB of the first row. On the
 low-CSPR link the T/4 delay converged, but the random-tap starts at -3 and
 -5 dB entered DD mode early, changed mode 29 and 103 times and stalled at
