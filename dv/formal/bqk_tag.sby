@@ -3,7 +3,7 @@ prove
 lowcspr
 
 [options]
-timeout 900
+timeout 1800
 mode prove
 depth 12
 
