@@ -1,11 +1,26 @@
 // Constants and elaboration functions of the dispersion compensator.
 package bqk_cdc_pkg;
 
+  // Every file list carries this package, and a build without the
+  // compensator reads none of its constants.
+  /* verilator lint_off UNUSEDPARAM */
+
+  // COMPENSATOR CONSTANTS
+  localparam int unsigned CDC_OVERLAP = 48;  // least history of a window, samples
+  localparam int unsigned CDC_COEF_W = 12;  // coefficient I/Q, signed 2.10
+  localparam int unsigned CDC_COEF_FRAC = 10;
+  localparam int unsigned CDC_FIELD_W = 10;  // baseband field I/Q, signed 3.7
+  localparam int unsigned CDC_GUARD = 2;  // guard bits of the forward FFT
+  localparam int unsigned CDC_INVERSE_SHIFT = 2;  // twiddle shift of the inverse FFT
+  localparam int unsigned CDC_PRODUCT_STAGES = 3;  // pre-add, multiplies, sum
+
   // FFT CONSTANTS
   localparam int unsigned FFT_FRAC = 12;  // twiddle fraction bits
   localparam int unsigned FFT_DIGITS = 8;  // radix-4 digit positions of a twiddle constant
   localparam real FFT_PI = 3.14159265358979323846;
   localparam real FFT_ROOT2 = 1.41421356237309504880;
+
+  /* verilator lint_on UNUSEDPARAM */
 
   // STAGE COUNTS
   function automatic int unsigned fft_bits(input int unsigned n);
@@ -180,6 +195,40 @@ package bqk_cdc_pkg;
       result = result + (fft_digit_value(digits[k]) <<< (2 * k));
     end
     return result;
+  endfunction
+
+  // COMPENSATOR GEOMETRY
+  function automatic int unsigned cdc_n(input int unsigned lanes, input int unsigned overlap);
+    return 1 << $clog2(lanes + overlap);
+  endfunction
+
+  // Even, and close to the middle of the history.
+  function automatic int unsigned cdc_delay(input int unsigned lanes, input int unsigned overlap);
+    return 2 * ((cdc_n(lanes, overlap) - lanes) / 4);
+  endfunction
+
+  // Earlier blocks that a window reaches into.
+  function automatic int unsigned cdc_history_blocks(input int unsigned lanes,
+                                                     input int unsigned overlap);
+    return (cdc_n(lanes, overlap) - lanes + lanes - 1) / lanes;
+  endfunction
+
+  function automatic int unsigned cdc_forward_w(input int unsigned n);
+    return fft_out_width(n, CDC_FIELD_W, CDC_GUARD, 0);
+  endfunction
+
+  function automatic int unsigned cdc_inverse_w(input int unsigned n);
+    return fft_out_width(n, cdc_forward_w(n), 0, CDC_INVERSE_SHIFT);
+  endfunction
+
+  // Right shift of the inverse FFT output back to the 3.7 field.
+  function automatic int unsigned cdc_output_shift(input int unsigned n);
+    return fft_bits(n) + CDC_GUARD - CDC_INVERSE_SHIFT * fft_twiddle_stages(n);
+  endfunction
+
+  // Window register, forward FFT, H product, inverse FFT, output register.
+  function automatic int unsigned cdc_latency(input int unsigned lanes, input int unsigned overlap);
+    return 2 * fft_latency(cdc_n(lanes, overlap)) + CDC_PRODUCT_STAGES + 2;
   endfunction
 
 endpackage

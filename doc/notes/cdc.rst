@@ -2,11 +2,361 @@ Dispersion compensation
 =======================
 
 The dispersion compensator (``CDC = 1``) is an overlap-save filter with one
-FFT of ``CDC_N`` points per block: a forward FFT, one complex coefficient
-per bin, and an inverse FFT. The forward and the inverse transform are two
-instances of one module, ``bqk_fft``. This note specifies that module. The
-window, the output selection and the coefficient banks are added to this
-note with ``bqk_cdc`` and ``bqk_cdc_bank``.
+FFT of ``CDC_N`` points per block. For every block it forms a window of the
+last ``CDC_N`` baseband samples, takes the forward FFT, multiplies each bin
+by one complex coefficient ``H[k]``, takes the inverse FFT and keeps
+``LANES`` of the ``CDC_N`` results. It sits between the baseband field at
+``LANES`` lanes (the NCO output, or the decimator output in the low-CSPR
+build) and the FFE, and takes one block in and gives one block out in every
+clock cycle at a fixed latency.
+
+The unit is ``bqk_cdc``. It holds the window, the valid and apply
+pipelines and the output stage, and instantiates ``bqk_fft`` twice and
+``bqk_cdc_bank`` once. ``bqk_cdc_bank`` holds both coefficient banks and
+the per-bin product (``bqk_cdc_product``, one instance per bin). The
+constants and elaboration functions below are in ``bqk_cdc_pkg``.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - 140 lanes
+     - 14 lanes
+     - 14 lanes, overlap 16
+   * - ``CDC_OVERLAP``
+     - 48 (parameter ``OVERLAP``, 16 only for a layout of the unit alone)
+     - 48
+     - 48
+     - 16
+   * - ``CDC_N``, ``cdc_n()``
+     - ``2^ceil(log2(LANES + OVERLAP))``
+     - 256
+     - 64
+     - 32
+   * - ``CDC_DELAY``, ``cdc_delay()``
+     - ``2·floor((CDC_N - LANES)/4)``
+     - 58
+     - 24
+     - 8
+   * - history blocks ``B``, ``cdc_history_blocks()``
+     - ``ceil((CDC_N - LANES)/LANES)``
+     - 1
+     - 4
+     - 2
+   * - forward ``OUT_W`` (product width ``P``)
+     - see FFT Widths
+     - 21
+     - 19
+     - 18
+   * - inverse ``OUT_W`` (``V``)
+     - see FFT Widths
+     - 24
+     - 22
+     - 20
+   * - output shift ``S``, ``cdc_output_shift()``
+     - ``log2(CDC_N) + 2 - 2T``
+     - 4
+     - 4
+     - 3
+   * - latency, ``cdc_latency()``
+     - ``2(3T + 1) + 5``
+     - 25
+     - 19
+     - 19
+
+``T`` is the number of twiddle stages of one FFT (see FFT Scale).
+``CDC_COEF_W = 12`` and ``CDC_COEF_FRAC = 10`` give the coefficient format,
+signed 2.10, so ``0x400`` is 1.0.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - clock, synchronous reset (active low)
+   * - ``i_soft_rst``
+     - in
+     - 1
+     - datapath soft reset
+   * - ``i_valid``, ``i_apply``
+     - in
+     - 1
+     - block valid and apply tag of the block on ``i_i``, ``i_q``
+   * - ``i_i``, ``i_q``
+     - in
+     - ``LANES·10``
+     - baseband field, signed 3.7, lane 0 the oldest sample
+   * - ``i_bank_sel``
+     - in
+     - 1
+     - pending ``CDC_CTRL.BANK_SEL``, taken with ``i_apply``
+   * - ``i_coef_wr``, ``i_coef_bank``, ``i_coef_index``
+     - in
+     - 1, 1, ``log2 CDC_N``
+     - coefficient write strobe and address
+   * - ``i_coef_wdata_i``, ``i_coef_wdata_q``
+     - in
+     - 12, 12
+     - coefficient to write, signed 2.10
+   * - ``i_coef_rd_bank``, ``i_coef_rd_index``
+     - in
+     - 1, ``log2 CDC_N``
+     - coefficient read address
+   * - ``o_coef_rdata_i``, ``o_coef_rdata_q``
+     - out
+     - 12, 12
+     - coefficient at the read address of the cycle before
+   * - ``o_active_bank``
+     - out
+     - 1
+     - bank in use (``STATUS.CDC_BANK``)
+   * - ``o_valid``, ``o_apply``
+     - out
+     - 1
+     - block valid and apply tag of the output block
+   * - ``o_i``, ``o_q``
+     - out
+     - ``LANES·10``
+     - compensated field, signed 3.7
+   * - ``o_sat``
+     - out
+     - 1
+     - an H product of the valid output block saturated
+
+Window
+------
+
+Every clock cycle is one block slot. In every cycle, whatever ``i_valid``,
+``i_soft_rst`` or ``i_apply``, the window register drops its ``LANES``
+oldest samples and takes the ``LANES`` samples on ``i_i`` and ``i_q`` as its
+newest. Window sample ``p`` (0 the oldest, ``CDC_N - 1`` the newest) of the
+block that entered in cycle ``c`` is therefore
+
+.. code-block:: text
+
+   w[p] = x_(c - j)[l]   with  p = CDC_N - LANES·(j + 1) + l,  0 <= l < LANES
+
+where ``x_t`` is the block on the input in cycle ``t``. The window reaches
+``B`` blocks back, and the oldest of them contributes only its newest
+``CDC_N - B·LANES`` samples when ``LANES`` does not divide ``CDC_N -
+LANES`` (at 14 lanes, 8 of the 14 samples of block ``c - 4``). Samples of
+invalid blocks, and of blocks from before a reset, enter the window like any
+other, and the valid rule below drops every output that they reach.
+
+The output of block ``c`` is valid exactly when
+
+* ``i_valid`` was high in every cycle from ``c - B`` to ``c``, and
+* ``i_rst_n`` was high and ``i_soft_rst`` low in every cycle from
+  ``c - B`` to ``c + LATENCY - 1``.
+
+A block in flight when a reset of either kind is asserted is therefore
+dropped, and after a reset or a gap in ``i_valid`` the first ``B`` valid
+blocks give no output. The valid bits are the only state that a soft reset
+clears in the unit.
+
+Forward transform
+-----------------
+
+The window register drives the forward ``bqk_fft`` instance (FFT
+Parameters) directly. Its input point ``n`` is window sample ``n`` (``i_i``
+to I, ``i_q`` to Q), and its output is bin ``k`` in natural order, ``P``
+bits a part, at ``4·Σ w[n]·e^(-j2πnk/CDC_N)`` apart from the twiddle
+rounding. Bin ``k`` is at ``k·fs/CDC_N`` in the baseband frame of the
+input, and bins ``CDC_N/2`` and above are the negative frequencies
+``(k - CDC_N)·fs/CDC_N``.
+
+Coefficient product
+-------------------
+
+Bin ``k`` with ``X = a + jb`` and the coefficient ``H[k] = c + jd`` of the
+block's bank gives
+
+.. code-block:: text
+
+   re = c·a - d·b
+   im = d·a + c·b
+   y_re = sat_P((re + 2^9) >> 10)
+   y_im = sat_P((im + 2^9) >> 10)
+
+where ``>>`` is an arithmetic shift, so each part is rounded half up once,
+and ``sat_P`` clamps to the signed range of ``P`` bits, ``-2^(P-1)`` to
+``2^(P-1) - 1``. ``re`` and ``im`` are exact. The hardware forms them with
+three multiplies,
+
+.. code-block:: text
+
+   k1 = c·(a + b)     k2 = a·(d - c)     k3 = b·(c + d)
+   re = k1 - k3       im = k1 + k2
+
+where ``d - c`` and ``c + d`` are stored with the coefficient when it is
+written, and ``a + b`` is formed one stage ahead of the multiplies. The
+products and sums wrap in ``P + 12`` bits, which holds every ``re`` and
+``im`` exactly, so the result is the formula above bit for bit.
+
+Saturation is an event of a valid block only. ``o_sat`` is high with
+``o_valid`` of a block when at least one part of at least one of its
+``CDC_N`` products was clamped, and low in every other cycle after the
+first cycle with ``i_rst_n`` low.
+
+With the reset coefficient (``c = 0x400``, ``d = 0``) the product returns
+every bin unchanged and never saturates.
+
+Inverse transform and output
+----------------------------
+
+The products drive the inverse ``bqk_fft`` instance (FFT Parameters) from a
+register, bin ``k`` on input ``k``, with ``IN_W = P``. Its output ``v[p] =
+v_i[p] + j·v_q[p]``, ``V`` bits a part, is window sample ``p`` scaled by
+``2^S`` (see FFT Scale).
+Output lane ``l`` is window sample ``q = CDC_N - LANES - CDC_DELAY + l``:
+
+.. code-block:: text
+
+   o_i[l] = sat_10((v_i[q] + 2^(S-1)) >> S)
+   o_q[l] = sat_10((v_q[q] + 2^(S-1)) >> S)
+
+with ``sat_10`` the clamp to signed 10 bits (-512 to 511). An output clamp
+raises no flag. The other ``CDC_N - LANES`` samples of the inverse output
+are not used.
+
+A bank whose coefficients are the DFT of an impulse response ``h[m]``
+supported on ``-CDC_DELAY <= m <= CDC_N - LANES - CDC_DELAY`` (``m`` taken
+modulo ``CDC_N``) gives ``y[n] = Σ h[m]·x[n - CDC_DELAY - m]`` apart from
+rounding. The reset bank gives ``y[n] = x[n - CDC_DELAY]``, exactly on
+every vector tried (see Accuracy).
+
+Pipeline and latency
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+     - Registers
+   * - window
+     - 1
+     - window samples, slot valid bits, bank of the block
+   * - forward FFT
+     - ``3T + 1``
+     - see FFT Pipeline and latency
+   * - pre-add and bank select
+     - 1
+     - ``a``, ``b``, ``a + b``, the coefficient of the block's bank
+   * - multiplies
+     - 1
+     - ``k1``, ``k2``, ``k3``
+   * - sum, rounding and saturation
+     - 1
+     - ``y``, clamp flags
+   * - inverse FFT
+     - ``3T + 1``
+     - see FFT Pipeline and latency
+   * - output rounding and selection
+     - 1
+     - ``o_i``, ``o_q``, ``o_valid``, ``o_sat``
+
+The block on ``i_i`` and ``i_q`` in cycle ``c`` comes out on ``o_i`` and
+``o_q`` in cycle ``c + LATENCY``, with ``LATENCY = cdc_latency(LANES,
+OVERLAP)``: 25 cycles at 140 lanes and 19 at 14 lanes (also 19 at 14 lanes
+with ``OVERLAP = 16``). ``o_i`` and ``o_q`` are unspecified while ``o_valid``
+is low, and the datapath registers are not reset.
+
+The apply tag passes at the same latency: ``o_apply`` in cycle ``c +
+LATENCY`` is ``i_apply`` of cycle ``c``, whatever the valid bits and the
+soft reset, and only ``i_rst_n`` clears the tag pipeline.
+
+Banks and bank select
+---------------------
+
+``bqk_cdc_bank`` holds two banks of ``CDC_N`` coefficients in flops, because
+every bin is read in every cycle. Each coefficient is stored as ``c``,
+``d - c`` and ``c + d`` (12, 13 and 13 bits). ``i_rst_n`` sets every
+coefficient of both banks to ``c = 0x400``, ``d = 0`` and the bank in use to
+0. The soft reset changes neither bank nor the bank in use.
+
+The bank select is taken with the tag at the unit's input. In a cycle with
+``i_apply`` high the block on the input and every later block use bank
+``i_bank_sel``, and ``o_active_bank`` shows it from the next cycle on. In
+other cycles the block uses the bank in use. The bank number travels with
+the block to the product stage, so every block is computed with exactly one
+bank, and a tag on an invalid block or during a soft reset swaps the bank
+all the same.
+
+A write (``i_coef_wr`` high in cycle ``t``) loads coefficient
+``i_coef_index`` of bank ``i_coef_bank`` at the edge that ends cycle ``t``.
+A read address in cycle ``t`` gives the coefficient on ``o_coef_rdata_i``
+and ``o_coef_rdata_q`` in cycle ``t + 1``, as it was before any write of
+cycle ``t``. The product of the block that entered in cycle ``c`` reads the
+bank in cycle ``c + 3T + 2``, so a write is only safe to a bank that no
+block between the input and that stage uses. The registers ensure this,
+because they refuse writes to the bank in use and every write while an
+apply is in flight, and the tag leaves the unit after every block that
+entered before it has passed the product. A write that breaks the rule is
+caught by an assertion in simulation.
+
+Accuracy
+--------
+
+With ``H = 1 + 0j`` the product returns each bin exactly, so the chain through the compensator is the forward FFT, the
+inverse FFT and the output rounding, which is the chain that the FFT
+Accuracy section below analyses against the budget of 0.05 dB. That analysis measured no loss at any of
+the three sizes, because the error of the transform pair stayed below half
+an LSB of the output and every sample came back exactly. The self-check of
+the bit-exact FFT model repeats the test on 500 random vectors at each size.
+These are measurements on random, rail and full-scale vectors, not a bound
+for every input, so the testbench compares the reset bank against the
+bit-exact model like any other bank.
+
+For a bank that is not the identity the product rounding and the output
+rounding add their own error. The budget covers the unit bank only, and
+other banks are judged by the receiver targets on the 80 km link.
+
+Synthesis
+---------
+
+We synthesized ``bqk_cdc`` alone at the slow corner with the 2.5 ns clock
+and the constraints of the top, with the synthesis script of the project
+and ``bqk_cdc`` as its top (not a make target).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``LANES``
+     - Cells
+     - Registers
+     - Worst setup slack, layout estimate
+     - Worst setup slack, unbuffered netlist
+   * - 140
+     - 1,794,331
+     - 282,173
+     - +1.3 ps
+     - -353.7 ps
+   * - 14
+     - 308,188
+     - 49,739
+     - +7.2 ps
+     - -171.3 ps
+
+By the layout estimate, which decides, the worst paths at both sizes are the
+twiddle products of the first stage of the inverse FFT, as in the synthesis
+of the FFT alone. The unbuffered figure at 140 lanes is a multiply of the
+coefficient product, whose final add synthesis built as a ripple chain
+because the estimate left it time. In an earlier run the bank select sat
+in the multiply stage, where it left 8 ps by the estimate at 14 lanes and
+49 ps at 140 lanes, so it moved into the pre-add stage.
 
 FFT
 ---
