@@ -1,6 +1,7 @@
 // Delayed block LMS engine with RD/DD mode control and tap guard.
 module bqk_lms
   import bqk_pkg::*;
+  import bqk_lms_pkg::*;
 #(
     parameter int unsigned LANES       = 140,
     parameter int unsigned FFE_LATENCY = 7,
@@ -40,7 +41,9 @@ module bqk_lms
     output logic                                         o_apply,
     output logic                                         o_dd_mode,
     output logic                                         o_mode_change,
-    output logic                                         o_slip
+    output logic                                         o_slip,
+    output logic     [      LMS_Z2_W-1:0]                o_z2_mean,
+    output logic     [      LMS_Z4_W-1:0]                o_z4_mean
 );
 
   localparam int unsigned ERRORS = err_symbols(LANES);
@@ -55,14 +58,10 @@ module bqk_lms
   localparam int unsigned RESET_HOLD = 512;  // valid blocks without tap changes after a soft reset
   localparam int unsigned HOLD_W = $clog2(RESET_HOLD + 1);
   localparam int unsigned HOLD_DELAY = PAD_STAGES + 5;  // i_zc to the update decision
-  localparam int unsigned POWER_LATENCY = 4;  // i_z to the block power
+  localparam int unsigned POWER_LATENCY = 4;  // i_z to the block power and the ring errors
 
   // SETTINGS RESET VALUES
   localparam logic [4:0] STEP_RESET = 5'd10;
-  localparam logic [MSE_W-1:0] ENTER_RESET = 16'h1456;
-  localparam logic [MSE_W-1:0] EXIT_RESET = 16'h2000;
-  localparam logic [WINDOW_W-1:0] LOW_RESET = 8'h28;
-  localparam logic [WINDOW_W-1:0] HIGH_RESET = 8'h80;
   localparam logic [7:0] THRESH_RESET = 8'd64;
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_RESET = 8'd32;
 
@@ -77,8 +76,8 @@ module bqk_lms
     $error("FFE and phase tracker latencies exceed the LMS loop delay");
   end
 
-  if (CPR_LATENCY < POWER_LATENCY) begin : g_cpr_too_short
-    $error("the block power needs a phase tracker latency of 4 or more");
+  if (CPR_LATENCY != POWER_LATENCY) begin : g_cpr_latency
+    $error("the block power and the ring residuals need a phase tracker latency of 4");
   end
 
   // SAMPLE SIDE
@@ -201,115 +200,76 @@ module bqk_lms
 
   // SETTINGS
   update_cfg_t update_cfg_r;
-  logic [1:0] force_r;
-  logic [MSE_W-1:0] enter_r;
-  logic [MSE_W-1:0] exit_r;
-  logic [WINDOW_W-1:0] low_r;
-  logic [WINDOW_W-1:0] high_r;
   logic guard_en_r;
   logic [7:0] thresh_r;
   logic [HOLDOFF_W-1:0] holdoff_set_r;
-  logic [1:0] force_mode;
-  logic [MSE_W-1:0] enter_level;
-  logic [MSE_W-1:0] exit_level;
-  logic [WINDOW_W-1:0] low_level;
-  logic [WINDOW_W-1:0] high_level;
-  logic qam64_r;
-  logic block_qam64;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       update_cfg_r  <= '{step_k: STEP_RESET, freeze: 1'b0, leak_shift: 5'd0};
-      force_r       <= FORCE_AUTO;
-      enter_r       <= ENTER_RESET;
-      exit_r        <= EXIT_RESET;
-      low_r         <= LOW_RESET;
-      high_r        <= HIGH_RESET;
       guard_en_r    <= 1'b0;
       thresh_r      <= THRESH_RESET;
       holdoff_set_r <= HOLDOFF_RESET;
-      qam64_r       <= 1'b0;
     end else if (i_apply) begin
       update_cfg_r <= '{
           step_k: i_cfg.step_k,
           freeze: i_cfg.freeze,
           leak_shift: i_cfg.leak_shift
       };
-      force_r <= i_cfg.force_mode;
-      enter_r <= i_cfg.mse_enter;
-      exit_r <= i_cfg.mse_exit;
-      low_r <= i_cfg.power_low;
-      high_r <= i_cfg.power_high;
       guard_en_r <= i_cfg.guard_en;
       thresh_r <= i_cfg.guard_thresh;
       holdoff_set_r <= (i_cfg.guard_holdoff < HOLDOFF_W'(D_LMS)) ? HOLDOFF_W'(D_LMS)
           : i_cfg.guard_holdoff;
-      qam64_r <= i_qam64;
     end
   end
 
-  assign force_mode  = i_apply ? i_cfg.force_mode : force_r;
-  assign enter_level = i_apply ? i_cfg.mse_enter : enter_r;
-  assign exit_level  = i_apply ? i_cfg.mse_exit : exit_r;
-  assign low_level   = i_apply ? i_cfg.power_low : low_r;
-  assign high_level  = i_apply ? i_cfg.power_high : high_r;
-  assign block_qam64 = i_apply ? i_qam64 : qam64_r;
+  // MODE SWITCH
+  logic block_qam64;
+  logic [BLOCK_POWER_W-1:0] power_early;
+  logic k_bin;
+  logic dd_r;
 
-  // BLOCK POWER
-  logic [BLOCK_POWER_W-1:0] block_power;
-  logic power_below;
-  logic power_inside;
-
-  bqk_lms_block_power #(
+  bqk_lms_mode #(
       .LANES(LANES)
-  ) u_block_power (
+  ) u_mode (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_soft_rst   (i_soft_rst),
+      .i_z_i        (i_z_i),
+      .i_z_q        (i_z_q),
+      .i_early_valid(zd_valid_r[1] && !i_soft_rst),
+      .i_valid      (i_valid),
+      .i_apply      (i_apply),
+      .i_qam64      (i_qam64),
+      .i_mse        (i_mse),
+      .i_cfg        (i_cfg),
+      .o_qam64      (block_qam64),
+      .o_power_early(power_early),
+      .o_k_bin      (k_bin),
+      .o_dd_mode    (dd_r),
+      .o_mode_change(o_mode_change),
+      .o_z2_mean    (o_z2_mean),
+      .o_z4_mean    (o_z4_mean)
+  );
+
+  assign o_dd_mode = dd_r;
+
+  // RING ERRORS
+  logic [ERRORS-1:0][LMS_RADIUS_W-1:0] radius;
+
+  bqk_lms_rings #(
+      .ERRORS(ERRORS)
+  ) u_rings (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_soft_rst(i_soft_rst),
-      .i_z_i     (i_z_i),
-      .i_z_q     (i_z_q),
+      .i_z_i     (zd_i_r[0]),
+      .i_z_q     (zd_q_r[0]),
+      .i_power   (power_early),
       .i_valid   (i_valid),
       .i_qam64   (block_qam64),
-      .i_low     (low_level),
-      .i_high    (high_level),
-      .o_power   (block_power),
-      .o_below   (power_below),
-      .o_inside  (power_inside)
+      .o_radius  (radius)
   );
-
-  // MODE SWITCH
-  logic dd_r;
-  logic mode_change_r;
-  logic dd_nxt;
-
-  always_comb begin
-    case (force_mode)
-      FORCE_RD: dd_nxt = 1'b0;
-      FORCE_DD: dd_nxt = 1'b1;
-      default: begin
-        if (dd_r) begin
-          dd_nxt = !((i_mse > exit_level) || power_below);
-        end else begin
-          dd_nxt = (i_mse < enter_level) && power_inside;
-        end
-      end
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_soft_rst) begin
-      dd_r          <= 1'b0;
-      mode_change_r <= 1'b0;
-    end else begin
-      mode_change_r <= i_valid && (dd_nxt != dd_r);
-      if (i_valid) begin
-        dd_r <= dd_nxt;
-      end
-    end
-  end
-
-  assign o_dd_mode     = dd_r;
-  assign o_mode_change = mode_change_r;
 
   // ERRORS
   logic [ERRORS-1:0][SOFT_W-1:0] err_i;
@@ -325,21 +285,21 @@ module bqk_lms
       .i_zc_q   (zc_sel_q),
       .i_theta  (i_theta),
       .i_qam64  (block_qam64),
-      .i_power  (block_power),
+      .i_radius (radius),
       .i_dd_mode(dd_r),
       .o_e_i    (err_i),
       .o_e_q    (err_q)
   );
 
   // BLOCK CONTROL AFTER THE ERROR INPUT
-  localparam int unsigned INFO_W = 6;  // dd, qam64, offset
+  localparam int unsigned INFO_W = 7;  // dd, qam64, K bin, offset
 
   logic blk_valid_r;
   logic blk_apply_r;
   logic [INFO_W-1:0] blk_info_r;
 
   always_ff @(posedge i_clk) begin
-    blk_info_r <= {dd_r, block_qam64, {at_phase_r, 1'b0} + {3'd0, at_p_r}};
+    blk_info_r <= {dd_r, block_qam64, k_bin, {at_phase_r, 1'b0} + {3'd0, at_p_r}};
   end
 
   always_ff @(posedge i_clk) begin
@@ -408,25 +368,23 @@ module bqk_lms
   end
 
   // GRADIENT AND UPDATE
-  logic [12:0] gain_dd;
-  logic [12:0] gain_rd16;
-  logic [12:0] gain_rd64;
+  logic [LMS_FACTOR_W-1:0] gain_dd;
+  logic [1:0][1:0][LMS_FACTOR_W-1:0] gain_rd;
   logic [5:0] lead;
   logic suppress;
 
   bqk_lms_power #(
       .LANES(LANES)
   ) u_power (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_soft_rst (i_soft_rst),
-      .i_valid    (x_valid_r),
-      .i_x_i      (x_i_r),
-      .i_x_q      (x_q_r),
-      .o_gain_dd  (gain_dd),
-      .o_gain_rd16(gain_rd16),
-      .o_gain_rd64(gain_rd64),
-      .o_lead     (lead)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_soft_rst(i_soft_rst),
+      .i_valid   (x_valid_r),
+      .i_x_i     (x_i_r),
+      .i_x_q     (x_q_r),
+      .o_gain_dd (gain_dd),
+      .o_gain_rd (gain_rd),
+      .o_lead    (lead)
   );
 
   bqk_lms_gradient #(
@@ -440,15 +398,15 @@ module bqk_lms
       .i_x_q       (x_q_r),
       .i_valid     (pad_valid && side_ok_r[DEPTH-1]),
       .i_apply     (pad_apply),
-      .i_dd_mode   (pad_info[5]),
-      .i_qam64     (pad_info[4]),
+      .i_dd_mode   (pad_info[6]),
+      .i_qam64     (pad_info[5]),
+      .i_k_bin     (pad_info[4]),
       .i_bank      (side_bank_r[DEPTH-1]),
       .i_offset    (pad_info[3:0]),
       .i_e_i       (err_pad_i),
       .i_e_q       (err_pad_q),
       .i_gain_dd   (gain_dd),
-      .i_gain_rd16 (gain_rd16),
-      .i_gain_rd64 (gain_rd64),
+      .i_gain_rd   (gain_rd),
       .i_lead      (lead),
       .i_step_k    (update_cfg_r.step_k),
       .i_freeze    (update_cfg_r.freeze),
@@ -607,16 +565,6 @@ module bqk_lms
   a_slip_after_shift :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip |-> $past(o_shift_valid, 2));
 
-  a_enter_inside_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
-      i_valid && !dd_r && !(force_mode inside {FORCE_RD, FORCE_DD}) && !power_inside |=> !dd_r);
-
-  a_leave_below_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
-      i_valid && dd_r && !(force_mode inside {FORCE_RD, FORCE_DD}) && power_below |=> !dd_r);
-
-  a_mode_change_on_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_change |-> $past(i_valid));
 `endif
 
 endmodule

@@ -1,33 +1,42 @@
-// Mean power of each FFE output block and its running mean for the LMS mode switch.
+// Mean |z|^2 and |z|^4 of each FFE output block and the running power window.
 module bqk_lms_block_power
   import bqk_pkg::*;
+  import bqk_lms_pkg::*;
 #(
     parameter int unsigned LANES = 140
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     input  logic                                  i_soft_rst,
-    input  logic [symbols(LANES)-1:0][SOFT_W-1:0] i_z_i,       // every block slot
+    input  logic [symbols(LANES)-1:0][SOFT_W-1:0] i_z_i,          // every block slot
     input  logic [symbols(LANES)-1:0][SOFT_W-1:0] i_z_q,
-    input  logic                                  i_valid,     // block on i_zc, 4 cycles on
-    input  logic                                  i_qam64,     // order of that block
-    input  logic [      WINDOW_W-1:0]             i_low,       // window in effect
+    // verilator lint_off UNUSEDSIGNAL
+    // Unused where Pr is Pn (140 lanes)
+    input  logic                                  i_early_valid,  // block two cycles ahead of i_zc
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                  i_valid,        // block on i_zc, 4 cycles on
+    input  logic                                  i_qam64,        // order of that block
+    input  logic [      WINDOW_W-1:0]             i_low,          // window in effect
     input  logic [      WINDOW_W-1:0]             i_high,
-    output logic [ BLOCK_POWER_W-1:0]             o_power,     // Pn of the block on i_zc
-    output logic                                  o_below,     // running power below LOW
-    output logic                                  o_inside     // running power in the window
+    output logic [ BLOCK_POWER_W-1:0]             o_power_early,  // Pr, a cycle ahead of i_zc
+    output logic [ BLOCK_POWER_W-1:0]             o_power,        // Pn of the block on i_zc
+    output logic [  LMS_FOURTH_W-1:0]             o_fourth,       // Qn of the block on i_zc
+    output logic                                  o_below,        // running power below LOW
+    output logic                                  o_inside        // running power in the window
 );
 
   localparam int unsigned SYMBOLS = symbols(LANES);
-  localparam int unsigned SQUARE_W = 2 * SOFT_W;  // a^2 + b^2, unsigned
-  localparam int unsigned GROUP_SYMBOLS = 8;
-  localparam int unsigned GROUPS = (SYMBOLS + GROUP_SYMBOLS - 1) / GROUP_SYMBOLS;
-  localparam int unsigned GROUP_W = SQUARE_W + $clog2(GROUP_SYMBOLS);
+  localparam int unsigned SQUARE_W = LMS_SQUARE_W;
   localparam int unsigned SUM_W = SQUARE_W + $clog2(SYMBOLS);
+  localparam int unsigned QUARTIC_W = 2 * LMS_CLIP_W;
+  localparam int unsigned QUARTIC_SUM_W = QUARTIC_W + $clog2(SYMBOLS);
   localparam int unsigned MEAN_SHIFT = 16;
   localparam int unsigned MEAN_FACTOR = (2 ** (MEAN_SHIFT + 1) + SYMBOLS) / (2 * SYMBOLS);
   localparam int unsigned FACTOR_W = $clog2(MEAN_FACTOR + 1);
   localparam int unsigned PRODUCT_W = SUM_W + FACTOR_W;
+  localparam int unsigned FOURTH_PRODUCT_W = QUARTIC_SUM_W + FACTOR_W;
+  localparam int unsigned RING_SHIFT = span_shift(LMS_RING_SPAN, SYMBOLS);
+  localparam int unsigned RING_W = BLOCK_POWER_W + RING_SHIFT;
   localparam int unsigned POWER_FRAC = 14;
   localparam int unsigned RUN_SHIFT = 4;  // running mean over 2^RUN_SHIFT blocks
   localparam int unsigned RUN_W = BLOCK_POWER_W + RUN_SHIFT;
@@ -37,56 +46,125 @@ module bqk_lms_block_power
   localparam int unsigned LEVEL_W = WINDOW_W + $clog2(ES_QAM64 + 1);  // bound times Es
 
   // SYMBOL POWER
-  logic [SYMBOLS-1:0][SQUARE_W-1:0] square_r;
+  logic [SYMBOLS-1:0][  SQUARE_W-1:0] square_r;
+  logic [SYMBOLS-1:0][LMS_WORD_W-1:0] word_r;
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < SYMBOLS; j++) begin
-      logic signed [SQUARE_W-1:0] wide_a;
-      logic signed [SQUARE_W-1:0] wide_b;
-      wide_a = SQUARE_W'($signed(i_z_i[j]));
-      wide_b = SQUARE_W'($signed(i_z_q[j]));
-      square_r[j] <= wide_a * wide_a + wide_b * wide_b;
+      logic signed [SQUARE_W:0] wide_a;
+      logic signed [SQUARE_W:0] wide_b;
+      wide_a = (SQUARE_W + 1)'($signed(i_z_i[j]));
+      wide_b = (SQUARE_W + 1)'($signed(i_z_q[j]));
+      square_r[j] <= SQUARE_W'(wide_a * wide_a + wide_b * wide_b);
+      word_r[j] <= square_word(
+          wide_a * wide_a + wide_b * wide_b + (SQUARE_W + 1)'(2 ** (LMS_WORD_SHIFT - 1))
+      );
     end
   end
 
-  // GROUP SUMS
-  logic [GROUPS-1:0][GROUP_W-1:0] group_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      logic [GROUP_W-1:0] sum;
-      sum = '0;
-      for (int n = 0; n < GROUP_SYMBOLS; n++) begin
-        if (g * GROUP_SYMBOLS + n < SYMBOLS) begin
-          sum = sum + GROUP_W'(square_r[g*GROUP_SYMBOLS+n]);
-        end
-      end
-      group_r[g] <= sum;
-    end
-  end
-
-  // BLOCK SUM
-  logic [SUM_W-1:0] sum_r;
+  // BLOCK SUM AND CLIPPED FOURTH POWERS
+  // The sum is one carry-save tree, so that Pn is ready a cycle ahead of
+  // i_zc for the ring scaling. The clip depends on the order of the block,
+  // which is known only on i_zc, so both clips are carried.
+  logic [  SUM_W-1:0]                     sum_r;
+  logic [SYMBOLS-1:0][1:0][QUARTIC_W-1:0] quartic_r;
 
   always_ff @(posedge i_clk) begin
     logic [SUM_W-1:0] sum;
     sum = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      sum = sum + SUM_W'(group_r[g]);
+    for (int j = 0; j < SYMBOLS; j++) begin
+      sum = sum + SUM_W'(square_r[j]);
     end
     sum_r <= sum;
+    for (int j = 0; j < SYMBOLS; j++) begin
+      for (int order = 0; order < 2; order++) begin
+        logic [LMS_CLIP_W-1:0] clipped;
+        clipped = (word_r[j] > LMS_WORD_W'(LMS_CLIP[order])) ? LMS_CLIP[order]
+            : LMS_CLIP_W'(word_r[j]);
+        quartic_r[j][order] <= QUARTIC_W'(clipped) * QUARTIC_W'(clipped);
+      end
+    end
   end
 
-  // MEAN PER SYMBOL
+  // MEAN POWER AND FOURTH-POWER SUMS
   logic [BLOCK_POWER_W-1:0] power_r;
+  logic [BLOCK_POWER_W-1:0] ring_power;
+  logic [1:0][QUARTIC_SUM_W-1:0] quartic_sum_r;
 
   always_ff @(posedge i_clk) begin
     logic [PRODUCT_W-1:0] product;
     product = PRODUCT_W'(sum_r) * PRODUCT_W'(MEAN_FACTOR) + PRODUCT_W'(2 ** (MEAN_SHIFT - 1));
     power_r <= BLOCK_POWER_W'(product >> MEAN_SHIFT);
+    for (int order = 0; order < 2; order++) begin
+      logic [QUARTIC_SUM_W-1:0] quartic_sum;
+      quartic_sum = '0;
+      for (int j = 0; j < SYMBOLS; j++) begin
+        quartic_sum = quartic_sum + QUARTIC_SUM_W'(quartic_r[j][order]);
+      end
+      quartic_sum_r[order] <= quartic_sum;
+    end
   end
 
-  assign o_power = power_r;
+  // RING POWER
+  // Pr takes the block's own Pn two cycles before the block is on i_zc. A
+  // reset in those two cycles, which makes the block invalid there, also
+  // clears Pr, so the early update needs no undo.
+  if (RING_SHIFT == 0) begin : g_ring_block
+    assign ring_power = power_r;
+  end else begin : g_ring_mean
+    logic [       RING_W-1:0] ring_sum_r;
+    logic                     ring_loaded_r;
+    logic [       RING_W-1:0] ring_sum;
+    logic [BLOCK_POWER_W-1:0] ring_power_r;
+
+    always_comb begin
+      logic [PRODUCT_W-1:0] product;
+      logic [BLOCK_POWER_W-1:0] power;
+      product = PRODUCT_W'(sum_r) * PRODUCT_W'(MEAN_FACTOR) + PRODUCT_W'(2 ** (MEAN_SHIFT - 1));
+      power   = BLOCK_POWER_W'(product >> MEAN_SHIFT);
+      if (ring_loaded_r) begin
+        ring_sum = ring_sum_r - (ring_sum_r >> RING_SHIFT) - RING_W'(ring_sum_r[RING_SHIFT-1])
+            + RING_W'(power);
+      end else begin
+        ring_sum = RING_W'(power) << RING_SHIFT;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_soft_rst) begin
+        ring_sum_r    <= '0;
+        ring_loaded_r <= 1'b0;
+      end else if (i_early_valid) begin
+        ring_sum_r    <= ring_sum;
+        ring_loaded_r <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      ring_power_r <= BLOCK_POWER_W'(ring_sum >> RING_SHIFT);
+    end
+
+    assign ring_power = ring_power_r;
+  end
+
+  assign o_power_early = ring_power;
+
+  // MEAN FOURTH POWERS
+  logic [BLOCK_POWER_W-1:0] power_d_r;
+  logic [1:0][LMS_FOURTH_W-1:0] fourth_r;
+
+  always_ff @(posedge i_clk) begin
+    power_d_r <= power_r;
+    for (int order = 0; order < 2; order++) begin
+      logic [FOURTH_PRODUCT_W-1:0] fourth_product;
+      fourth_product = FOURTH_PRODUCT_W'(quartic_sum_r[order]) * FOURTH_PRODUCT_W'(MEAN_FACTOR)
+          + FOURTH_PRODUCT_W'(2 ** (MEAN_SHIFT - 1));
+      fourth_r[order] <= LMS_FOURTH_W'(fourth_product >> MEAN_SHIFT);
+    end
+  end
+
+  assign o_power  = power_d_r;
+  assign o_fourth = fourth_r[i_qam64];
 
   // RUNNING POWER
   // (W + 8) >> 4 is written as (W >> 4) + W[3], so the update is one carry chain.
@@ -100,9 +178,9 @@ module bqk_lms_block_power
     end else if (i_valid) begin
       loaded_r <= 1'b1;
       if (loaded_r) begin
-        run_r <= run_r - (run_r >> RUN_SHIFT) - RUN_W'(run_r[RUN_SHIFT-1]) + RUN_W'(power_r);
+        run_r <= run_r - (run_r >> RUN_SHIFT) - RUN_W'(run_r[RUN_SHIFT-1]) + RUN_W'(power_d_r);
       end else begin
-        run_r <= RUN_W'(power_r) << RUN_SHIFT;
+        run_r <= RUN_W'(power_d_r) << RUN_SHIFT;
       end
     end
   end

@@ -1,36 +1,31 @@
 // Radius-directed and decision-directed errors of the LMS error symbols.
 module bqk_lms_error
   import bqk_pkg::*;
+  import bqk_lms_pkg::*;
 #(
     parameter int unsigned ERRORS = 10
 ) (
     input  logic                                 i_clk,
-    input  logic [       ERRORS-1:0][SOFT_W-1:0] i_z_i,      // one cycle ahead of i_zc
-    input  logic [       ERRORS-1:0][SOFT_W-1:0] i_z_q,
-    input  logic [       ERRORS-1:0][SOFT_W-1:0] i_zc_i,
-    input  logic [       ERRORS-1:0][SOFT_W-1:0] i_zc_q,
-    input  logic [      PHASE_W-1:0]             i_theta,
+    input  logic [ ERRORS-1:0][      SOFT_W-1:0] i_z_i,      // one cycle ahead of i_zc
+    input  logic [ ERRORS-1:0][      SOFT_W-1:0] i_z_q,
+    input  logic [ ERRORS-1:0][      SOFT_W-1:0] i_zc_i,
+    input  logic [ ERRORS-1:0][      SOFT_W-1:0] i_zc_q,
+    input  logic [PHASE_W-1:0]                   i_theta,
     input  logic                                 i_qam64,
-    input  logic [BLOCK_POWER_W-1:0]             i_power,    // Pn, with i_zc
+    input  logic [ ERRORS-1:0][LMS_RADIUS_W-1:0] i_radius,   // r, one cycle after i_zc
     input  logic                                 i_dd_mode,
-    output logic [       ERRORS-1:0][SOFT_W-1:0] o_e_i,      // two cycles after i_zc
-    output logic [       ERRORS-1:0][SOFT_W-1:0] o_e_q
+    output logic [ ERRORS-1:0][      SOFT_W-1:0] o_e_i,      // two cycles after i_zc
+    output logic [ ERRORS-1:0][      SOFT_W-1:0] o_e_q
 );
 
-  localparam int unsigned SQ_W = 2 * SOFT_W;  // a^2 + b^2, unsigned
-  localparam int unsigned UNIT_SHIFT = 14;  // constellation unit in squares
-  localparam int unsigned COMMON_SHIFT = 1;  // common-scale term weighted by 2
-  localparam int unsigned LEVEL_W = 9;  // R^2 + 2 Es
-  localparam int unsigned DIFF_W = BLOCK_POWER_W + COMMON_SHIFT + 2;  // (R^2 + 2 Es) - 2 Pn - s
-  localparam int unsigned RADIAL_SHIFT = 7;
-  localparam int unsigned RADIUS_W = 14;  // R^2 - |z|^2 + 2 (Es - Pn), signed 7.7
+  localparam int unsigned RADIUS_W = LMS_RADIUS_W;
   localparam int unsigned RD_PROD_W = SOFT_W + RADIUS_W;
   localparam int unsigned TRIG_W = 14;  // cosine and sine, signed 1.12
   localparam int unsigned DEC_W = 4;  // decision level, signed
   localparam int unsigned ROT_W = TRIG_W + 4;  // d_i C - d_q S, exact
   localparam int unsigned ROT_SHIFT = 5;  // 2^-12 down to 2^-7
-  localparam int unsigned RD_SHIFT_16 = 11;  // 7 + Q for 16-QAM
-  localparam int unsigned RD_SHIFT_64 = 13;  // 7 + Q for 64-QAM
+  localparam int unsigned RD_SHIFT_16 = 9;  // 7 + Q for 16-QAM
+  localparam int unsigned RD_SHIFT_64 = 11;  // 7 + Q for 64-QAM
 
   function automatic logic signed [SOFT_W-1:0] sat_soft(input logic signed [RD_PROD_W:0] value);
     if (value > (RD_PROD_W + 1)'(2 ** (SOFT_W - 1) - 1)) return SOFT_W'(2 ** (SOFT_W - 1) - 1);
@@ -65,67 +60,16 @@ module bqk_lms_error
     return (level < 0) ? -magnitude : magnitude;
   endfunction
 
-  // RING SQUARES, ONE CYCLE AHEAD
-  logic [ERRORS-1:0][  SQ_W-1:0] square_r;
+  // SYMBOLS TO THE RD PRODUCT
   logic [ERRORS-1:0][SOFT_W-1:0] ring_a_r;
   logic [ERRORS-1:0][SOFT_W-1:0] ring_b_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < ERRORS; i++) begin
-      logic signed [SQ_W-1:0] wide_a;
-      logic signed [SQ_W-1:0] wide_b;
-      wide_a = SQ_W'($signed(i_z_i[i]));
-      wide_b = SQ_W'($signed(i_z_q[i]));
-      square_r[i] <= wide_a * wide_a + wide_b * wide_b;
-      ring_a_r[i] <= i_z_i[i];
-      ring_b_r[i] <= i_z_q[i];
-    end
-  end
-
-  // NEAREST RING AND RADIAL DIFFERENCE
-  logic [ERRORS-1:0][RADIUS_W-1:0] radial_r;
   logic [ERRORS-1:0][SOFT_W-1:0] radial_a_r;
   logic [ERRORS-1:0][SOFT_W-1:0] radial_b_r;
   logic radial_qam64_r;
 
-  function automatic logic [6:0] nearest_ring(input logic [SQ_W-1:0] square, input logic qam64);
-    logic [SQ_W-1:0] unit;
-    unit = SQ_W'(1) << UNIT_SHIFT;
-    if (!qam64) begin
-      if (square < 6 * unit) return 7'd2;
-      if (square < 14 * unit) return 7'd10;
-      return 7'd18;
-    end
-    if (square < 6 * unit) return 7'd2;
-    if (square < 14 * unit) return 7'd10;
-    if (square < 22 * unit) return 7'd18;
-    if (square < 30 * unit) return 7'd26;
-    if (square < 42 * unit) return 7'd34;
-    if (square < 54 * unit) return 7'd50;
-    if (square < 66 * unit) return 7'd58;
-    if (square < 86 * unit) return 7'd74;
-    return 7'd98;
-  endfunction
-
-  // Common-scale term 2 (Es - Pn) folded into the ring constant
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < ERRORS; i++) begin
-      logic [LEVEL_W-1:0] level;
-      logic signed [DIFF_W-1:0] difference;
-      logic signed [DIFF_W-RADIAL_SHIFT-1:0] scaled;
-      level = LEVEL_W'(nearest_ring(square_r[i], i_qam64)) +
-          (LEVEL_W'(i_qam64 ? ES_QAM64 : ES_QAM16) << COMMON_SHIFT);
-      difference = (DIFF_W'(level) << UNIT_SHIFT) + DIFF_W'(2 ** (RADIAL_SHIFT - 1)) -
-          (DIFF_W'(i_power) << COMMON_SHIFT) - DIFF_W'(square_r[i]);
-      scaled = (DIFF_W - RADIAL_SHIFT)'(difference >>> RADIAL_SHIFT);
-      if (scaled > (DIFF_W - RADIAL_SHIFT)'(2 ** (RADIUS_W - 1) - 1)) begin
-        radial_r[i] <= RADIUS_W'(2 ** (RADIUS_W - 1) - 1);
-      end else if (scaled < -$signed((DIFF_W - RADIAL_SHIFT)'(2 ** (RADIUS_W - 1)))) begin
-        radial_r[i] <= RADIUS_W'(2 ** (RADIUS_W - 1));
-      end else begin
-        radial_r[i] <= scaled[RADIUS_W-1:0];
-      end
-    end
+    ring_a_r <= i_z_i;
+    ring_b_r <= i_z_q;
     radial_a_r <= ring_a_r;
     radial_b_r <= ring_b_r;
     radial_qam64_r <= i_qam64;
@@ -197,8 +141,8 @@ module bqk_lms_error
       rotated_q = (ROT_W + 2)'(scale(dec_i_r[i], sine_r)) + (ROT_W + 2)'(scale(dec_q_r[i], cosine_r)
           ) + (ROT_W + 2)'(16) - ((ROT_W + 2)'($signed(radial_b_r[i])) <<< ROT_SHIFT);
 
-      product_i = $signed(radial_a_r[i]) * $signed(radial_r[i]);
-      product_q = $signed(radial_b_r[i]) * $signed(radial_r[i]);
+      product_i = $signed(radial_a_r[i]) * $signed(i_radius[i]);
+      product_q = $signed(radial_b_r[i]) * $signed(i_radius[i]);
       shift = radial_qam64_r ? 5'(RD_SHIFT_64) : 5'(RD_SHIFT_16);
       radial_i = ((RD_PROD_W + 1)'(product_i) + ((RD_PROD_W + 1)'(1) <<< (shift - 1))) >>> shift;
       radial_q = ((RD_PROD_W + 1)'(product_q) + ((RD_PROD_W + 1)'(1) <<< (shift - 1))) >>> shift;
@@ -212,5 +156,19 @@ module bqk_lms_error
       end
     end
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Both checks skip the first cycles, whose registers hold no computed value yet
+  a_zero_radius :
+  assert property (@(posedge i_clk) 1'b1 ##2 $past(
+      !dd_mode_r && i_radius == '0
+  ) |-> o_e_i == '0 && o_e_q == '0);
+
+  a_odd_decisions :
+  assert property (@(posedge i_clk) 1'b1 ##2 !$isunknown(
+      {dec_i_r[0], dec_q_r[0]}
+  ) |-> dec_i_r[0][0] && dec_q_r[0][0]);
+`endif
 
 endmodule

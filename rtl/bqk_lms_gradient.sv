@@ -1,39 +1,40 @@
 // Sample delay line, gradient sums and tap increments of the LMS engine.
 module bqk_lms_gradient
   import bqk_pkg::*;
+  import bqk_lms_pkg::*;
 #(
     parameter int unsigned LANES = 140,
     parameter int unsigned DEPTH = 11
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic                                         i_soft_rst,
-    input  logic [             LANES-1:0][  FIELD_W-1:0] i_x_i,         // written every cycle
-    input  logic [             LANES-1:0][  FIELD_W-1:0] i_x_q,
-    input  logic                                         i_valid,       // window stage
-    input  logic                                         i_apply,
-    input  logic                                         i_dd_mode,
-    input  logic                                         i_qam64,
-    input  logic                                         i_bank,
-    input  logic [                   3:0]                i_offset,      // 2m + p
-    input  logic [err_symbols(LANES)-1:0][   SOFT_W-1:0] i_e_i,         // one cycle after i_valid
-    input  logic [err_symbols(LANES)-1:0][   SOFT_W-1:0] i_e_q,
-    input  logic [                  12:0]                i_gain_dd,
-    input  logic [                  12:0]                i_gain_rd16,
-    input  logic [                  12:0]                i_gain_rd64,
-    input  logic [                   5:0]                i_lead,
-    input  logic [                   4:0]                i_step_k,
-    input  logic                                         i_freeze,
-    input  logic [                   4:0]                i_leak_shift,
-    input  logic [          FFE_TAPS-1:0][TAP_ACC_W-1:0] i_acc_i,
-    input  logic [          FFE_TAPS-1:0][TAP_ACC_W-1:0] i_acc_q,
-    input  logic                                         i_suppress,
-    output logic                                         o_upd_valid,
-    output logic                                         o_upd_bank,
-    output logic [          FFE_TAPS-1:0][TAP_ACC_W-1:0] o_delta_i,
-    output logic [          FFE_TAPS-1:0][TAP_ACC_W-1:0] o_delta_q,
-    output logic                                         o_valid,
-    output logic                                         o_apply
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_soft_rst,
+    input logic [LANES-1:0][FIELD_W-1:0] i_x_i,  // written every cycle
+    input logic [LANES-1:0][FIELD_W-1:0] i_x_q,
+    input logic i_valid,  // window stage
+    input logic i_apply,
+    input logic i_dd_mode,
+    input logic i_qam64,
+    input logic i_k_bin,
+    input logic i_bank,
+    input logic [3:0] i_offset,  // 2m + p
+    input logic [err_symbols(LANES)-1:0][SOFT_W-1:0] i_e_i,  // one cycle after i_valid
+    input logic [err_symbols(LANES)-1:0][SOFT_W-1:0] i_e_q,
+    input logic [LMS_FACTOR_W-1:0] i_gain_dd,
+    input logic [1:0][1:0][LMS_FACTOR_W-1:0] i_gain_rd,  // by order, then K bin
+    input logic [5:0] i_lead,
+    input logic [4:0] i_step_k,
+    input logic i_freeze,
+    input logic [4:0] i_leak_shift,
+    input logic [FFE_TAPS-1:0][TAP_ACC_W-1:0] i_acc_i,
+    input logic [FFE_TAPS-1:0][TAP_ACC_W-1:0] i_acc_q,
+    input logic i_suppress,
+    output logic o_upd_valid,
+    output logic o_upd_bank,
+    output logic [FFE_TAPS-1:0][TAP_ACC_W-1:0] o_delta_i,
+    output logic [FFE_TAPS-1:0][TAP_ACC_W-1:0] o_delta_q,
+    output logic o_valid,
+    output logic o_apply
 );
 
   localparam int unsigned ERRORS = err_symbols(LANES);
@@ -43,12 +44,14 @@ module bqk_lms_gradient
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned PRODUCT_W = SOFT_W + FIELD_W + 1;  // two products summed
   localparam int unsigned GRAD_W = PRODUCT_W + $clog2(ERRORS);
-  localparam int unsigned FACTOR_W = 13;
+  localparam int unsigned FACTOR_W = LMS_FACTOR_W;
   localparam int unsigned SCALED_W = GRAD_W + FACTOR_W + 1;
   localparam int unsigned SUM_W = SCALED_W + 2;
   localparam int unsigned LEAK_W = TAP_ACC_W + 6;
   localparam int unsigned STEP_OFFSET = 17;
   localparam logic [4:0] STEP_RESET = 5'd10;
+  localparam int unsigned RD_STEP_K_MIN = 9;
+  localparam int unsigned RD_STEP_K_ADD = span_shift(LMS_STEP_SPAN, LANES);
 
   function automatic logic [TAP_ACC_W-1:0] sat_acc(input logic signed [SUM_W-1:0] value);
     if (value > SUM_W'(2 ** (TAP_ACC_W - 1) - 1)) return TAP_ACC_W'(2 ** (TAP_ACC_W - 1) - 1);
@@ -121,6 +124,7 @@ module bqk_lms_gradient
   logic                                         win_apply_r;
   logic                                         win_dd_r;
   logic                                         win_qam64_r;
+  logic                                         win_bin_r;
   logic                                         win_bank_r;
 
   always_ff @(posedge i_clk) begin
@@ -136,6 +140,7 @@ module bqk_lms_gradient
     end
     win_dd_r    <= i_dd_mode;
     win_qam64_r <= i_qam64;
+    win_bin_r   <= i_k_bin;
     win_bank_r  <= i_bank;
   end
 
@@ -146,6 +151,7 @@ module bqk_lms_gradient
   logic                                           prod_apply_r;
   logic                                           prod_dd_r;
   logic                                           prod_qam64_r;
+  logic                                           prod_bin_r;
   logic                                           prod_bank_r;
 
   always_ff @(posedge i_clk) begin
@@ -165,6 +171,7 @@ module bqk_lms_gradient
     end
     prod_dd_r    <= win_dd_r;
     prod_qam64_r <= win_qam64_r;
+    prod_bin_r   <= win_bin_r;
     prod_bank_r  <= win_bank_r;
   end
 
@@ -174,6 +181,7 @@ module bqk_lms_gradient
   logic                            grad_valid_r;
   logic                            grad_apply_r;
   logic                            grad_bank_r;
+  logic                            grad_dd_r;
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < FFE_TAPS; t++) begin
@@ -189,6 +197,7 @@ module bqk_lms_gradient
       grad_q_r[t] <= sum_q;
     end
     grad_bank_r <= prod_bank_r;
+    grad_dd_r   <= prod_dd_r;
   end
 
   // NORMALIZATION
@@ -202,13 +211,14 @@ module bqk_lms_gradient
   logic [FACTOR_W-1:0] gain_r;
   logic [5:0] lead_r;
   logic [4:0] step_k_clamped;
+  logic [4:0] step_k;
 
   // Gain of the block's mode, selected with the sum stage to keep the
   // multiplexer out of the multiply. The power unit is one stage shorter to
   // match, so the gain and L still come from the same P.
   always_ff @(posedge i_clk) begin
     if (!prod_dd_r) begin
-      gain_r <= prod_qam64_r ? i_gain_rd64 : i_gain_rd16;
+      gain_r <= i_gain_rd[prod_qam64_r][prod_bin_r];
     end else begin
       gain_r <= i_gain_dd;
     end
@@ -234,12 +244,16 @@ module bqk_lms_gradient
     end
   end
 
+  // RD blocks take at most the step of RD_STEP_K_MIN, less below 140 lanes
+  assign step_k = grad_dd_r ? step_k_r
+      : ((step_k_r < 5'(RD_STEP_K_MIN)) ? 5'(RD_STEP_K_MIN) : step_k_r) + 5'(RD_STEP_K_ADD);
+
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < FFE_TAPS; t++) begin
       scaled_i_r[t] <= $signed(grad_i_r[t]) * $signed({1'b0, gain_r});
       scaled_q_r[t] <= $signed(grad_q_r[t]) * $signed({1'b0, gain_r});
     end
-    shift_r       <= lead_r + 6'(step_k_r) - 6'(STEP_OFFSET);
+    shift_r       <= lead_r + 6'(step_k) - 6'(STEP_OFFSET);
     scaled_bank_r <= grad_bank_r;
   end
 
@@ -340,6 +354,11 @@ module bqk_lms_gradient
   a_step_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       step_k_r >= 5'(STEP_K_MIN) && step_k_r <= 5'(STEP_K_MAX));
+
+  a_rd_step_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !grad_dd_r |-> step_k >= 5'(RD_STEP_K_MIN + RD_STEP_K_ADD)
+      && step_k <= 5'(STEP_K_MAX + RD_STEP_K_ADD));
 
   a_update_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -1,19 +1,19 @@
 // Signal power estimate and the LMS normalization factors.
 module bqk_lms_power
   import bqk_pkg::*;
+  import bqk_lms_pkg::*;
 #(
     parameter int unsigned LANES = 140
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_soft_rst,
-    input  logic                          i_valid,
-    input  logic [LANES-1:0][FIELD_W-1:0] i_x_i,
-    input  logic [LANES-1:0][FIELD_W-1:0] i_x_q,
-    output logic [     12:0]              o_gain_dd,    // F for each mode and order
-    output logic [     12:0]              o_gain_rd16,
-    output logic [     12:0]              o_gain_rd64,
-    output logic [      5:0]              o_lead        // L, leading one of P_n
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_soft_rst,
+    input logic i_valid,
+    input logic [LANES-1:0][FIELD_W-1:0] i_x_i,
+    input logic [LANES-1:0][FIELD_W-1:0] i_x_q,
+    output logic [LMS_FACTOR_W-1:0] o_gain_dd,  // F for each mode, order and K bin
+    output logic [1:0][1:0][LMS_FACTOR_W-1:0] o_gain_rd,  // indexed by order, then bin
+    output logic [5:0] o_lead  // L, leading one of P_n
 );
 
   localparam int unsigned ERRORS = err_symbols(LANES);
@@ -22,27 +22,16 @@ module bqk_lms_power
   localparam int unsigned AVG_SHIFT = 5;
   localparam logic [POWER_W-1:0] POWER_MIN = POWER_W'(1) << 15;
   localparam int unsigned NORM_W = POWER_W + $clog2(ERRORS + 1);
-  localparam int unsigned MANT_BITS = 6;
-  localparam int unsigned RECIP_W = 12;
-  localparam int unsigned FACTOR_W = 13;
+  localparam int unsigned MANT_BITS = LMS_RECIP_BITS;
+  localparam int unsigned RECIP_W = LMS_RECIP_W;
+  localparam int unsigned FACTOR_W = LMS_FACTOR_W;
   localparam int unsigned MODE_W = 12;
   localparam logic [MODE_W-1:0] MODE_DD = 12'd2048;  // 1024 B, B = 2
-  localparam logic [MODE_W-1:0] MODE_RD16 = 12'd493;
-  localparam logic [MODE_W-1:0] MODE_RD64 = 12'd462;
+  localparam logic [1:0][1:0][MODE_W-1:0] MODE_RD = {
+    {12'd2731, 12'd1560},  // 64-QAM, K bin 1 and 0
+    {12'd2867, 12'd1638}  // 16-QAM
+  };
   localparam int unsigned POWER_LANES[4] = '{0, 3, 7, 10};
-
-  // Reciprocal of 1 + (i + 1/2)/64 in 1.11, rounded half up
-  function automatic logic [(2**MANT_BITS)*RECIP_W-1:0] recip_table();
-    logic [(2**MANT_BITS)*RECIP_W-1:0] table_bits;
-    for (int i = 0; i < 2 ** MANT_BITS; i++) begin
-      int unsigned divisor;
-      divisor = 129 + 2 * i;
-      table_bits[i*RECIP_W+:RECIP_W] = RECIP_W'((2 ** 20 + divisor) / (2 * divisor));
-    end
-    return table_bits;
-  endfunction
-
-  localparam logic [(2**MANT_BITS)*RECIP_W-1:0] RECIP_TABLE = recip_table();
 
   // LANE POWER
   logic [SAMPLE_W-1:0] sample_power_r;
@@ -118,7 +107,7 @@ module bqk_lms_power
   logic [        5:0] recip_lead_r;
 
   always_ff @(posedge i_clk) begin
-    recip_r      <= RECIP_TABLE[mantissa_r*RECIP_W+:RECIP_W];
+    recip_r      <= lms_recip(mantissa_r);
     recip_lead_r <= lead_r;
   end
 
@@ -131,10 +120,13 @@ module bqk_lms_power
   endfunction
 
   always_ff @(posedge i_clk) begin
-    o_gain_dd   <= mode_gain(recip_r, MODE_DD);
-    o_gain_rd16 <= mode_gain(recip_r, MODE_RD16);
-    o_gain_rd64 <= mode_gain(recip_r, MODE_RD64);
-    o_lead      <= recip_lead_r;
+    o_gain_dd <= mode_gain(recip_r, MODE_DD);
+    for (int order = 0; order < 2; order++) begin
+      for (int bin = 0; bin < 2; bin++) begin
+        o_gain_rd[order][bin] <= mode_gain(recip_r, MODE_RD[order][bin]);
+      end
+    end
+    o_lead <= recip_lead_r;
   end
 
   // ASSERTIONS

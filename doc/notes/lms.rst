@@ -40,11 +40,15 @@ Timing of one block
      - ``i_active_bank`` gives the bank of the block (``o_upd_bank``)
    * - ``u + 7``
      - FFE output on ``i_z``, error phase ``m`` and ``p`` taken
+   * - ``u + 9``
+     - running means that the K comparisons of the block use (as held)
    * - ``u + 10``
      - power estimate ``P`` visible, after the blocks up to ``u + 7``
    * - ``u + 11``
      - ``i_zc``, ``i_theta``, ``i_mse``, ``i_valid``, ``i_apply``; mode and
-       QAM order of the block
+       QAM order of the block; ``Pr``, running means and ``W`` updated
+   * - ``u + 14``
+     - ring offset ``φ`` updated from the block (edge at the end)
    * - ``u + 16``
      - ``i_acc`` for leakage
    * - ``u + 17``
@@ -139,6 +143,14 @@ output except ``o_shift_valid`` is a register.
      - out
      - 1
      - one cycle per guard shift that slipped the symbol stream
+   * - ``o_z2_mean``
+     - out
+     - 24
+     - long-span running mean of ``|z|²`` (see Running means)
+   * - ``o_z4_mean``
+     - out
+     - 32
+     - long-span running mean of ``|z|⁴`` (see Running means)
 
 The phase tracker output for block ``u`` is on the ports in cycle ``u + 11``
 and the FFE output in cycle ``u + 7``. ``i_z`` and ``i_zc`` of one block must
@@ -188,19 +200,41 @@ Block power
 ~~~~~~~~~~~
 
 The radius-directed error and the mode switch both use the mean power of
-the FFE output block. For the block on ``i_z`` in cycle ``u + 7`` (all
-``SYMBOLS`` symbols ``z_j = a_j + jb_j``, valid or not):
+the FFE output block, and the mode switch also a clipped fourth power. For
+the block on ``i_z`` in cycle ``u + 7`` (all ``SYMBOLS`` symbols
+``z_j = a_j + jb_j``, valid or not):
 
-* ``S = Σ_j (a_j² + b_j²)`` (exact, LSB 2^-14, ``23 + clog2(SYMBOLS)`` bits
-  unsigned)
+* ``s_j = a_j² + b_j²`` (exact, LSB 2^-14, 24 bits unsigned)
+* ``S = Σ_j s_j`` (exact, ``23 + clog2(SYMBOLS)`` bits unsigned)
 * ``Pn = (S·V + 2^15) >> 16`` with the constant ``V = round(2^16/SYMBOLS)``
   (936 at 140 lanes, 9362 at 14 lanes), the mean ``|z|²`` per symbol, LSB
   2^-14, 24 bits unsigned
+* ``t_j = min((s_j + 2^10) >> 11, 4095)``, ``|z_j|²`` rounded to 12 bits
+  (LSB 2^-3)
+* ``h_j = min(t_j, C)`` with ``C = 240`` for a 16-QAM block and 1008 for a
+  64-QAM block (``|z|²`` of 3·Es, 10 bits)
+* ``S4 = Σ_j h_j²`` (exact, LSB 2^-6, ``20 + clog2(SYMBOLS)`` bits
+  unsigned)
+* ``Qn = (S4·V + 2^15) >> 16``, the mean clipped ``|z|⁴`` per symbol, LSB
+  2^-6, 20 bits unsigned
 
-``Pn`` of block ``u`` is used by the radius-directed errors of block ``u``
-and by the running power below. The phase tracker only rotates, so ``|z|``
-equals ``|z'|`` up to the rotator's rounding, and taking the power from the
-FFE output leaves four cycles to form it before the errors.
+``C`` depends on the QAM order of the block, which is known only when the
+block is on ``i_zc`` (see Mode of a block). ``S4`` can be formed for both
+values of ``C`` and selected then. ``Pn`` of block ``u`` is used, through
+``Pr``, by the radius-directed errors of block ``u``, by the running power,
+and with ``Qn`` by the running means (see Mode switch). The phase tracker only
+rotates, so ``|z|`` equals ``|z'|`` up to the rotator's rounding, and
+taking the power from the FFE output leaves four cycles to form it before
+the errors.
+
+The clip keeps the rare large errors of a Kramers-Kronig link out of the
+fourth moment. Without it a converged low-CSPR link and a decision-directed
+state there at a gain of 0.73 differ by only 0.04 in K, and one window of 64
+blocks with an outlier moved the K of the converged 2-sps link from 1.47 to
+1.66. The clip is fixed, so the statistic is no longer blind to the gain: a
+state of low power is clipped less and reads higher, which helps to tell the
+low-gain false states apart, and a Gaussian output at the power ``Es``
+reads 1.60 instead of 2.
 
 Radius-directed error
 ~~~~~~~~~~~~~~~~~~~~~
@@ -219,46 +253,171 @@ compared with the midpoints between them:
    * - 16-QAM
      - 2, 10, 18
      - 6, 14
-     - 4
+     - 2
      - 10
    * - 64-QAM
      - 2, 10, 18, 26, 34, 50, 58, 74, 98
      - 6, 14, 22, 30, 42, 54, 66, 86
-     - 6
+     - 4
      - 42
 
-* ``s = a² + b²`` (exact, LSB 2^-14, 24 bits unsigned)
-* ``R²`` from ``s`` compared with ``midpoint·2^14``
-* ``r = sat14((R²·2^14 + 2·(Es·2^14 - Pn) + 64 - s) >> 7)`` (LSB 2^-7)
+The rings and midpoints are scaled by the output power, so that the
+nearest-ring term does not depend on the output gain. The power ``Pr`` is a
+running mean of ``Pn`` over about 70 symbols, with the shift
+``NR = round(log2(70/SYMBOLS))`` (0 at 140 lanes, 3 at 14 lanes):
+
+* the first valid block on ``i_zc`` after either reset loads
+  ``A_R = Pn·2^NR``
+* every later valid block gives
+  ``A_R ← A_R - ((A_R + 2^(NR-1)) >> NR) + Pn``, or ``A_R = Pn`` when
+  ``NR = 0`` (``24 + NR`` bits unsigned)
+* ``Pr = A_R >> NR`` after the update with the block's own ``Pn``, so at 140
+  lanes ``Pr`` is the ``Pn`` of the block
+
+Once per block, for each ring and midpoint value ``v`` of the block's
+order:
+
+* ``v_s = (Pr·round(4096·v/Es) + 2^11) >> 12`` (LSB 2^-14)
+
+The constants ``round(4096·v/Es)`` are 819, 4096 and 7373 for the 16-QAM
+rings and 2458 and 5734 for its midpoints, and ``round(4096·v/42)`` for
+64-QAM (195, 975, 1755, 2536, 3316, 4876, 5656, 7217 and 9557 for the
+rings, 585, 1365, 2146, 2926, 4096, 5266, 6437 and 8387 for the
+midpoints). For error symbol ``j_i`` with ``s = a² + b²``:
+
+* ``R²_s`` is the scaled ring above the highest scaled midpoint that is at
+  most ``s``, or the inner ring when ``s`` is below every scaled midpoint
+* ``ρ_min = (Pr·3277 + 2^18) >> 19``, the ring floor (0.8 of the power,
+  LSB 2^-7)
+* ``ρ = min(max((R²_s - s + 64) >> 7, -ρ_min), 2^17 - 1)`` (signed 18
+  bits, LSB 2^-7; the upper clamp acts only for a block power near full
+  scale)
+* ``c = (Es·2^14 - Pr) >> 10`` (signed, LSB 2^-7)
+* ``r = sat14(ρ + c - φ)`` (LSB 2^-7), with ``φ`` the ring offset below
 * ``e_i = sat12(rnd_{7+Q}(a·r))``, ``e_q = sat12(rnd_{7+Q}(b·r))``
 
-This is ``e = z(R² - |z|² + 2·(Es - P̄))·2^-Q`` with ``P̄`` the mean power of
-the block. The factor ``2^-Q`` only keeps the error in 12 bits. The rest of
-the per-format constant is in the gain table below.
+This is ``e = z(max(R²·P̄/Es - |z|², -0.8·P̄) - φ + (Es - P̄)/8)·2^-Q``
+with ``P̄`` the mean output power ``Pr``. The factor ``2^-Q`` only keeps the
+error in 12 bits, and the rest of the per-format constant is in the gain
+table below. ``ρ_min``, like the scaled rings, is formed once per block.
 
-The nearest-ring term alone has a second stable output gain near 0.39 of
-the right one, where every symbol falls inside the inner ring, and with
-noise and ISI it can be the only one. The common-scale term
-``2·(Es - P̄)`` pulls the block power towards ``Es`` and removes that fixed
-point. It is zero on average at the right gain without noise, and it
-contributes only along the gain of the whole tap vector to first order.
+The floor bounds the pull of a symbol far outside the outer ring. The
+noise of a Kramers-Kronig link has rare large errors (the error of the
+low-CSPR link at the floating-point taps has a fourth moment about five
+times its squared power, against two for a Gaussian error), and without the
+floor those symbols set the RD fixed point. In the start-up study the
+forced RD run at ``k = 10`` from the floating-point taps on the low-CSPR
+link rose 1.75 dB over 8,000 blocks without the floor and 0.15 dB with it,
+at RD gains of 1 and 1.25.
 
-We weight the common-scale term by 2 rather than 1. In the start-up study
-(see Mode switch) the heavier term holds the output power near ``Es`` while
-the nearest-ring term still decides many symbols onto the wrong ring. The
-running MSE, which reads too low at a low gain, is then rarely compared with
-the entry threshold at such a gain. The heavier term also recovers a gain
-of 0.35 about 1.5 times as fast. The price is slower RD adaptation in every
-other mode (see Stability).
+The nearest-ring term with fixed rings has a second stable output gain near
+0.39 of the right one, where every symbol falls inside the inner ring, and
+with noise it pushes the gain down at any gain, because noise spreads
+``|z|²`` past the outer ring. Scaling the rings by the output power makes the
+term blind to the gain of the whole tap vector, except for that noise push.
+The ring offset ``φ`` removes the push. With ``e = z·r`` and ``r`` real,
+``Re(e·z*) = r·|z|²``, so the component of the errors along ``z`` is zero
+when ``φ`` is the mean ring error weighted by ``|z|²``. The common-scale term
+``(Es - P̄)/8`` is added after the projection and alone sets the gain. It
+pulls the block power to ``Es``, so the gain has one fixed point, a little
+below one with noise. Its weight keeps the gain mode no stiffer than the
+decision-directed loop at the largest RD gain of the table below (see
+Stability).
+
+Both measures are needed. With fixed rings and the offset alone, the
+offset of an earlier block cancels the stiff gain component of the ring
+term (about 2.6 times the decision-directed gain) only with a delay, and
+the gain oscillated and collapsed in forced RD mode at ``k = 6``. With
+scaled rings alone, the noise push remains (Design review, DR-35).
+
+Ring offset
+~~~~~~~~~~~
+
+``φ`` is a register, signed 18 bits, LSB 2^-7. A valid block on ``i_zc`` in
+cycle ``c`` (``i_valid`` high, neither reset asserted) forms the sums ``N``
+and ``D`` below from its error symbols and its QAM order, in every mode. At
+the edge that ends cycle ``c + 3`` it adds them to two accumulators and
+loads ``φ`` from them, unless a reset is asserted in one of the cycles
+``c + 1`` to ``c + 3``. The radius-directed errors of the block on ``i_zc``
+in cycle ``c`` use ``φ`` as held in cycle ``c``. With a valid block in every
+slot at 140 lanes, the errors of block ``u`` therefore use the offset of
+block ``u - 4``. Both resets clear ``φ`` and both accumulators to 0. For
+the error symbols ``j_i`` of the block (the same ``a``, ``b``, ``s``,
+``R²_s``, ``ρ_min`` as above, with the block's own ``Pr``):
+
+* ``ρ_i``, the clamped ring error as above
+* ``t_i = min((s + 2^10) >> 11, 4095)``, as in Block power
+* ``N = Σ_i ρ_i·t_i`` (exact, signed, ``30 + clog2(ERR_SYMBOLS)`` bits)
+* ``D = Σ_i t_i`` (exact, unsigned, ``12 + clog2(ERR_SYMBOLS)`` bits)
+
+With ``NF = round(log2(10/ERR_SYMBOLS))`` (0 at 140 lanes, 3 at 14 lanes)
+the accumulators average the sums over about ten error symbols:
+
+* ``A_N ← A_N - ((A_N + 2^(NF-1)) >> NF) + N`` (signed) and
+  ``A_D ← A_D - ((A_D + 2^(NF-1)) >> NF) + D`` (unsigned), each ``NF`` bits
+  wider than its sum, or ``A_N = N`` and ``A_D = D`` when ``NF = 0``
+* where ``NF > 0`` the sums reach the accumulators and ``φ`` at the edge
+  that ends cycle ``c + 5`` instead of ``c + 3``, unless a reset is
+  asserted in one of the cycles ``c + 1`` to ``c + 5``, because the
+  accumulator, its leading one, the table, the product and the shift
+  cannot all sit in one cycle of a loop (with a valid block in every slot
+  at 14 lanes the errors of block ``u`` use the sums up to block ``u - 6``)
+* when ``A_D = 0``, ``φ = 0``
+* otherwise ``L`` is the position of the leading one of ``A_D``
+  (``2^L <= A_D < 2^(L+1)``), ``x = ((A_D·64) >> L) - 64`` (0 to 63) and
+  ``φ = sat18((A_N·T_r[x] + 2^(11+L)) >> (12+L))`` with the reciprocal
+  table ``T_r`` of Normalization
+
+The sums, not the offsets, are averaged, because the offset is a ratio
+weighted by ``|z|²``. A mean of single-symbol ratios is not weighted, and
+it leaves an inward push.
+
+The offset of one block is used by a later block, because it needs the
+block's QAM order, which is known only when the block is on ``i_zc``, and
+its sum, reciprocal, product and shift take four cycles. A later block has
+the same statistics up to noise, so the projection stays neutral in gain
+on average.
+
+At 14 lanes a block has seven symbols and one error symbol. The power of
+one block then scales the rings with an error of about 40 %, the offset of
+one block is the ring error of one symbol, and the RD error, with a loop
+gain per block equal to that at 140 lanes, adapts ten times as fast per
+symbol with ten times the gradient noise. ``NR``, ``NF`` and ``NE`` (see
+Update) therefore average the power and the offset sums over about as many symbols
+as one block holds at 140 lanes and slow the RD step by 4. RD mode then
+adapts about 2.5 times as fast per symbol at 14 lanes as at 140 lanes. A
+slowdown of 8 made the two alike, but the 14-lane start-up tests run
+28,000 symbols, a tenth of the study, and in them the start from a gain of
+0.35 did not reach DD mode. At 140 lanes all three are 0 and change
+nothing. DD mode keeps its gain per block.
+
+We checked this in the model at 14 lanes with the start-up study
+(``dv/model/lms_startup.py --lanes 14``, which ``make lms-startup`` does not
+run). It splits each FFE input block of the study into ten 14-lane blocks,
+so the reconstruction still ran at 140 lanes, and runs the same 280,000
+symbols. Every start of the table in Mode switch ended held in DD mode at a
+gain of 0.886 to 0.902 (2-sps) and 0.831 to 0.840 (low-CSPR) and within 0.2
+dB of the floating-point row of its lane count, except the low-CSPR start 10
+dB above, which entered DD mode at block 13,039 and was still changing mode
+at the end, as at 140 lanes. On the way the starts changed mode up to 83
+times on the 2-sps link and 143 times on the low-CSPR link. The start from a
+gain of 0.35 entered DD mode at block 2,875 (2-sps) and 4,825 (low-CSPR).
+Forced RD mode at ``k = 10`` rose 1.27 dB (2-sps) and 0.62 dB (low-CSPR)
+over 80,000 blocks, where the frozen taps rose 0.74 dB and 0 dB over the
+same windows, and at ``k = 6`` 1.58 dB and 1.91 dB. Without the three
+measures the low-CSPR link did not reach DD mode from the floating-point
+taps, and with the offsets averaged instead of the sums it stayed near a
+gain of 0.7.
 
 Mode of a block
 ~~~~~~~~~~~~~~~
 
 A block uses the mode ``o_dd_mode`` shows in the cycle it is on ``i_zc``
 (before the mode update made from that block). Its QAM order, for the
-slicer, the rings and ``M``, is the value of ``i_qam64`` in the last cycle
-with ``i_apply`` high, up to and including the cycle the block is on
-``i_zc``. A block that carries the tag therefore uses the new order. Before
+slicer, the rings, the clip of its fourth power, the ring offset, ``M``
+and the K thresholds, is the value of ``i_qam64`` in the last cycle with
+``i_apply`` high, up to and including the cycle the block is on ``i_zc``.
+A block that carries the tag therefore uses the new order. Before
 the first tag after ``i_rst_n`` the order is 16-QAM, and a soft reset keeps
 the order. The phase tracker uses the same rule at its input.
 
@@ -327,22 +486,36 @@ Reciprocal and gain
    * - DD, either order
      - 2048
      - ``1024·B``
-   * - RD, 16-QAM
-     - 493
-     - ``1024·B·2^Q·Es/(2·(E|s|⁴ + 2·Es²))``, ``Es = 10``, ``E|s|⁴ = 132``
-   * - RD, 64-QAM
-     - 462
-     - same with ``Es = 42``, ``E|s|⁴ = 2436``
+   * - RD, 16-QAM, ``b = 0``
+     - 1638
+     - ``1024·B·2^Q·α/Es`` with ``α = 2``, ``Es = 10``
+   * - RD, 16-QAM, ``b = 1``
+     - 2867
+     - same with ``α = 3.5``
+   * - RD, 64-QAM, ``b = 0``
+     - 1560
+     - same with ``α = 2``, ``Es = 42``
+   * - RD, 64-QAM, ``b = 1``
+     - 2731
+     - same with ``α = 3.5``
 
 ``B = 2`` is the loop gain constant (see Stability). ``M`` is rounded half
-up.
+up, 12 bits, and ``F`` is 14 bits unsigned (at most 11,379). ``b`` is the
+K bin of the block, which selects the RD gain by the long-span K of the
+output (see Running means): ``b = 1`` when ``Kb`` is set for the block's
+order, and 0 otherwise. The errors of the block on
+``i_zc`` in cycle ``c`` use ``Kb16`` or ``Kb64`` as formed from the means
+held in cycle ``c - 2``, like the K comparisons of the mode switch.
 
 Update
 ------
 
-With ``k`` the step exponent of the block (6 to 16) and ``Z = G·F``:
+With ``k`` the step exponent of the block and ``Z = G·F``:
 
-* ``R = L + k - 17`` (4 to 29)
+* ``k`` is ``STEP_K`` (6 to 16) in DD mode and ``max(STEP_K, 9) + NE`` in
+  RD mode, with ``NE = max(0, round(log2(70/LANES)))`` (0 at 140 lanes, 2 at
+  14 lanes)
+* ``R = L + k - 17`` (4 to 32)
 * ``g = (Z + 2^(R-1)) >> R``
 * ``l = 0`` when ``LEAK_SHIFT = 0``, otherwise ``l = rnd_LS(A)`` with
   ``LS = LEAK_SHIFT`` and ``A`` the accumulator on ``i_acc`` in the cycle
@@ -392,8 +565,9 @@ Settings
 The apply tag is taken with the block on ``i_zc``. Settings take effect for
 the tagged block and every later block:
 
-* ``FORCE_MODE``, ``LMS_MSE_ENTER``, ``LMS_MSE_EXIT`` and
-  ``LMS_POWER_WINDOW`` in the mode update made from the tagged block
+* ``FORCE_MODE``, ``LMS_MSE_ENTER``, ``LMS_MSE_EXIT``,
+  ``LMS_POWER_WINDOW``, ``LMS_K16`` and ``LMS_K64`` in the mode update made
+  from the tagged block
 * ``DEMAP_CTRL.QAM64`` (``i_qam64``) for the errors of the tagged block
 * ``STEP_K``, ``FREEZE`` and ``LEAK_SHIFT`` in the update computed from the
   tagged block
@@ -408,7 +582,8 @@ the pending set may change before the tagged update reaches the port.
 After ``i_rst_n`` the settings are the register reset values (``STEP_K =
 10``, ``FREEZE = 0``, ``FORCE_MODE = 0``, ``GUARD_EN = 0``, ``LEAK_SHIFT =
 0``, ``ENTER = 0x1456``, ``EXIT = 0x2000``, ``LOW = 0x28``, ``HIGH = 0x80``,
-``THRESH = 64``, ``HOLDOFF = 32``). A soft reset keeps them.
+``LMS_K16 = 0x01920188``, ``LMS_K64 = 0x01A00196``, ``THRESH = 64``,
+``HOLDOFF = 32``). A soft reset keeps them.
 
 Mode switch
 -----------
@@ -433,6 +608,94 @@ With ``Es`` of the block's order and ``LOW``, ``HIGH`` the fields of
 Both are compared by multiplication, with no divide. Until ``W`` is loaded
 after a reset the power is neither below nor inside the window.
 
+Running means
+~~~~~~~~~~~~~
+
+The mode switch also judges the shape of the output by its normalized
+fourth moment ``K = E|z|⁴/(E|z|²)²``, which, unlike the running MSE, does
+not fold the noise onto the decisions. It is 1.32 for clean 16-QAM and 1.38
+for clean 64-QAM. The fourth power is clipped at ``3·Es`` (see Block
+power), so ``K`` here means the clipped statistic, 1.60 for a Gaussian
+output at the power ``Es``. Four running means of ``Pn`` and ``Qn`` are
+kept, over a long span of about 4,000 symbols and a short span of about
+1,000 symbols. The spans are set in symbols, so the shifts depend on the
+lane count:
+
+* ``NL = round(log2(4000/SYMBOLS))``, ``NS = round(log2(1000/SYMBOLS))``
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``LANES``
+     - ``NL``
+     - Long span (symbols)
+     - ``NS``
+     - Short span (symbols)
+   * - 14
+     - 9
+     - 3,584
+     - 7
+     - 896
+   * - 140
+     - 6
+     - 4,480
+     - 4
+     - 1,120
+
+For each accumulator ``A`` with its shift ``n`` and input ``x`` (``A2L``
+and ``A2S`` take ``Pn``, ``A4L`` and ``A4S`` take ``Qn``; ``NL`` for the
+first letter L, ``NS`` for S):
+
+* the first valid block on ``i_zc`` after either reset loads ``A = x·2^n``
+* every later valid block gives ``A ← A - ((A + 2^(n-1)) >> n) + x``
+  (``24 + n`` bits unsigned for ``A2L`` and ``A2S``, ``20 + n`` for ``A4L``
+  and ``A4S``)
+* block ``u`` updates the four means in the cycle it is on ``i_zc``, with
+  the ``Pn`` and ``Qn`` of its own FFE output block
+
+Both resets clear the four accumulators to 0 and their loaded bit. The
+readback ports show the long-span means as registers:
+
+* ``o_z2_mean = A2L >> NL``, the mean ``|z|²`` per symbol, LSB 2^-14
+* ``o_z4_mean = A4L >> (NL - 6)``, the mean clipped ``|z|⁴`` per symbol,
+  LSB 2^-12 (below 2^26)
+
+Firmware forms ``K = o_z4_mean·2^16/o_z2_mean²`` from the registers
+``LMS_Z4`` and ``LMS_Z2``, which show these ports.
+
+K comparisons
+~~~~~~~~~~~~~
+
+For each span, from the accumulators as held in a cycle:
+
+* ``X2 = min(A2 >> (n + 7), 65535)``, the mean ``|z|²`` truncated to 16
+  bits (LSB 2^-7)
+* ``X4 = A4 >> n``, the mean clipped ``|z|⁴`` (LSB 2^-6, 20 bits)
+* ``Y = X2²`` (32 bits, LSB 2^-14)
+
+so that ``K·256 = 2^16·X4/Y``. A threshold ``κ`` in unsigned 2.8 is compared
+by cross-multiplication:
+
+* the short-span K is below ``κ`` when ``2^16·X4S < κ·YS``
+* the long-span K is above ``κ`` when ``2^16·X4L > κ·YL``
+* the K bin flags are ``Kb16 = (2^16·X4L >= 396·YL)`` (K of 1.547 and
+  above) and ``Kb64 = (2^16·X4L >= 410·YL)`` (K of 1.602 and above)
+
+The mode update made from the block on ``i_zc`` in cycle ``c`` and the
+errors of that block use ``X2``, ``X4`` and ``Y`` formed from the
+accumulators and their loaded bit as held in cycle ``c - 2``, which is after
+the valid blocks on ``i_zc`` up to cycle ``c - 3``. ``Y`` is therefore one
+squaring of a 16-bit value in the pipeline, and the product with ``κ``,
+which comes from the block's own settings, and the comparison form one
+carry-save tree with its final add. Until the means are loaded after a
+reset (as held in cycle ``c - 2``) the short-span K is not below any
+threshold, the long-span K is not above any threshold and both bin flags
+are 0.
+
+The thresholds ``κ`` are the fields of ``LMS_K16`` for a 16-QAM block and
+of ``LMS_K64`` for a 64-QAM block: ``ENTER`` (bits 9:0) and ``EXIT``
+(bits 25:16).
+
 Switch rule
 ~~~~~~~~~~~
 
@@ -440,9 +703,11 @@ The mode changes only in the cycle of a valid block on ``i_zc``, and only
 for the next block:
 
 * ``FORCE_MODE = 1`` gives RD and ``FORCE_MODE = 2`` gives DD
-* otherwise, RD goes to DD when ``i_mse < ENTER`` and the power is inside
-  the window, and DD goes to RD when ``i_mse > EXIT`` or the power is below
-  the window (all comparisons as written, the MSE ones strict)
+* otherwise, RD goes to DD when ``i_mse < ENTER``, the short-span K is below
+  the K ``ENTER`` threshold and the power is inside the window
+* and DD goes to RD when ``i_mse > EXIT``, the long-span K is above the K
+  ``EXIT`` threshold or the power is below the window (all comparisons as
+  written, the MSE ones strict)
 
 Forcing overrides the automatic rule. On return to automatic the mode is
 kept and the rule resumes with the next valid block. ``o_dd_mode`` shows the
@@ -461,14 +726,17 @@ Reset thresholds and window
 
 We chose the reset values from a start-up study of the bit-exact model on
 both reference links (16-QAM, 20 dB SNR, roll-off 0.1, the 2-sps build at
-10 dB CSPR and the low-CSPR build at 6 dB CSPR). The equalizer model runs at
+10 dB CSPR and the low-CSPR build at 6 dB CSPR), back to back without fibre
+dispersion. The equalizer model runs at
 140 lanes on FFE input blocks from the reconstruction model, with every LMS,
 phase tracker and MSE setting at its reset value (``make lms-startup``,
 which runs ``dv/model/lms_startup.py``). The reconstruction uses the
 settings of the target measurements (AGC gain set, carrier loop shift 6,
 NCO at the link offset).
 
-The running MSE folds the noise onto the nearest decision, so it changes
+The MSE and power thresholds and the figures that support them below are
+from the study of release 1.0, with its RD error, and we keep them. The
+running MSE folds the noise onto the nearest decision, so it changes
 little at low SNR. A Gaussian error at the right output power reads -9.6,
 -10.2, -11.0 and -12.8 dB at 3, 5, 8 and 12 dB SNR, and below the right
 power it reads lower. At convergence the running MSE read -12.5 to -13.1 dB
@@ -495,87 +763,160 @@ entry threshold therefore asks for about 8 dB of SNR:
 * ``HIGH = 0x80`` (2.0) keeps DD mode off above a gain of about 1.4.
 
 Results at ``k = 10`` after 4,000 blocks, gain and output MSE against the
-sent symbols over the last 100 blocks. The starts are the floating-point
-taps, the reset taps, the floating-point taps scaled by a gain, with random
-taps added up to a given output MSE, or delayed by a fraction of a symbol.
-The right gain is that of the first row (0.906 and 0.856).
+sent symbols over the last 100 blocks, and the long-span ``K`` as firmware
+reads it over the same blocks. The starts are the floating-point taps, the
+reset taps, the floating-point taps scaled by a gain, with random taps
+added up to a given output MSE or to 10 dB above the MSE of the
+floating-point taps, or delayed by a fraction of a symbol, and
+the false state, which is the floating-point taps at a gain of 0.7 with
+random taps up to -6 dB, adapted for 1,000 blocks in forced DD mode before
+the automatic rule takes over. The DD entry and the mode changes of that row
+count from block 1,000. A row passes when it is in DD mode over all of the
+last 100 blocks, its gain is within 0.5 dB of the first row and its MSE no
+more than 1 dB above it (0.905 and -11.77 dB on the 2-sps link, 0.855 and
+-10.17 dB on the low-CSPR link).
 
 .. list-table::
    :header-rows: 1
 
    * - Start
-     - 2-sps: DD from block
-     - Gain, MSE (dB)
-     - Low-CSPR: DD from block
-     - Gain, MSE (dB)
-   * - floating-point taps
-     - 240
-     - 0.906, -11.77
-     - 267
-     - 0.856, -10.18
+     - 2-sps: DD from block (changes)
+     - Gain, MSE (dB), K
+     - Low-CSPR: DD from block (changes)
+     - Gain, MSE (dB), K
+   * - float taps
+     - 240 (1)
+     - 0.905, -11.77, 1.435
+     - 277 (1)
+     - 0.855, -10.17, 1.502
    * - reset taps
-     - 313
-     - 0.878, -10.67
-     - 844
-     - 0.782, -8.16
+     - 351 (1), fails
+     - 0.881, -10.77, 1.466
+     - 1,040 (1), fails
+     - 0.795, -8.49, 1.549
    * - gain 0.35
-     - 1,116 (21 changes)
-     - 0.898, -11.54
-     - 1,074 (9 changes)
-     - 0.812, -9.50
+     - 1,334 (15)
+     - 0.898, -11.54, 1.446
+     - 1,121 (1)
+     - 0.844, -10.00, 1.514
    * - gain 0.5
-     - 783
-     - 0.902, -11.66
-     - 754
-     - 0.844, -10.03
+     - 909 (13)
+     - 0.902, -11.66, 1.442
+     - 828 (1)
+     - 0.847, -10.08, 1.510
    * - gain 1.4
-     - 342
-     - 0.905, -11.69
-     - 392
-     - 0.859, -10.18
+     - 454 (1)
+     - 0.905, -11.69, 1.432
+     - 668 (1)
+     - 0.858, -10.18, 1.499
    * - gain 1.7
-     - 411
-     - 0.904, -11.55
-     - 680
-     - 0.858, -10.12
+     - 719 (1)
+     - 0.904, -11.56, 1.431
+     - 1,027 (1)
+     - 0.859, -10.12, 1.499
    * - MSE -3 dB
-     - 1,192
-     - 0.858, -10.21
-     - never
-     - 0.750, -4.65
+     - 752 (1)
+     - 0.891, -11.00, 1.446
+     - 1,364 (9)
+     - 0.822, -9.43, 1.543
    * - MSE -5 dB
-     - 738
-     - 0.896, -11.23
-     - never
-     - 0.808, -6.18
+     - 567 (1)
+     - 0.899, -11.35, 1.439
+     - 830 (3)
+     - 0.838, -9.83, 1.523
    * - MSE -7 dB
-     - 446
-     - 0.902, -11.52
-     - 392
-     - 0.836, -9.86
+     - 449 (1)
+     - 0.903, -11.54, 1.437
+     - 328 (1)
+     - 0.847, -10.01, 1.512
+   * - 10 dB above
+     - 880 (1), fails
+     - 0.882, -10.69, 1.451
+     - 2,530 (8), fails
+     - 0.823, -8.40, 1.568
    * - delay T/4
-     - 2,633
-     - 0.821, -9.42
-     - never
-     - 0.828, -7.02
+     - 456 (1)
+     - 0.897, -11.43, 1.444
+     - 583 (5)
+     - 0.849, -10.07, 1.509
    * - delay 3T/8
-     - never
-     - 0.766, -4.72
-     - never
-     - 0.736, -4.50
+     - 828 (3), fails
+     - 0.871, -10.74, 1.465
+     - 1,450 (16), fails
+     - 0.802, -8.94, 1.561
+   * - false state
+     - 1,000 (0)
+     - 0.899, -11.50, 1.442
+     - 1,928 (3)
+     - 0.828, -9.77, 1.530
 
-Every start reached the right gain within 0.5 dB and DD mode where its
-effective SNR came from the gain alone. No run settled in a collapsed gain.
-Starts with much ISI did not converge within 4,000 blocks, because RD
-adaptation removes ISI slowly (0.15 of the DD gain in every mode but the
-gain, see Stability) and decides many symbols onto the wrong ring below
-about 8 dB of SNR. A larger step helps only in part. In runs of the study at ``STEP_K = 8``,
-which the make target does not repeat, the 2-sps link reached DD mode from the reset taps, the random-tap start at
--3 dB and both delays, and came within 1.3 dB of the first row. On the
-low-CSPR link the T/4 delay converged, but the random-tap starts at -3 and
--5 dB entered DD mode early, changed mode 29 and 103 times and stalled at
--6.4 and -6.9 dB. A start from a poor preload therefore still needs the preload
-search of Stability.
+Both links reached DD mode from every start, from the reset taps at block
+351 and 1,040, and no run settled in a collapsed gain or in the false state.
+The low-CSPR link left the false state for RD mode and entered DD mode
+again at block 1,928, with three changes in all. The 2-sps link stayed in
+DD mode, where its false state is not stable, and converged. Seven rows
+fail the criteria of the study, so ``make lms-startup`` exits with an
+error:
+
+* From the reset taps both links stay in DD mode with one change, 1.00 dB
+  (2-sps) and 1.68 dB (low-CSPR) above the first row, and the low-CSPR link
+  at a gain 0.63 dB low. The taps there are still close to the centre spike
+  and have not learnt the dispersion of the link, so these are slow DD
+  modes, not a state that ``K`` could reject (``K`` of 1.47 and 1.55 against
+  1.44 and 1.50 at the first row).
+* The start 10 dB above the floating-point taps enters DD mode at block 880
+  (2-sps) and 2,530 (low-CSPR) and ends 1.08 dB and 1.77 dB above the first
+  row, with the gain within 0.3 dB. The low-CSPR run changes mode 8 times,
+  because its long-span ``K`` of 1.57 sits at the exit threshold while the
+  ISI is still being removed.
+* The 3T/8 delay ends 1.03 dB (2-sps) and 1.23 dB (low-CSPR) above the
+  first row. The low-CSPR run changes mode 16 times near the end, for the
+  same reason (``K`` of 1.56).
+* Forced RD mode at ``k = 10`` rises 1.00 dB on the 2-sps link, on the
+  limit of the study. With the taps frozen the same 100-block windows rise
+  0.72 dB above the first, so most of the rise is the spread of the link's
+  windows, not the LMS. The rows at ``k = 6`` rise 1.15 and 0.86 dB, which
+  the study reports without counting them (see Stability).
+
+The old rule, with the RD error and the thresholds of release 1.0, missed
+the random-tap starts at -3 and -5 dB and both delays on the low-CSPR link
+by 3.2 to 5.7 dB and left the 3T/8 delay on the 2-sps link in RD mode.
+
+We chose the new values from these observations:
+
+* The running ``K`` without the clip could not separate the states. The
+  noise of a Kramers-Kronig link has rare large errors, so the converged
+  output read 1.49 to 1.52 (2-sps) and 1.60 to 1.64 (low-CSPR) instead of
+  the 1.41 and 1.44 of a Gaussian error, and the DD states at a gain of
+  0.73 on the low-CSPR link read 1.66 to 1.68. With the clip at ``3·Es`` the
+  converged links read 1.43 to 1.47 and 1.50 to 1.51 (table above), those
+  DD states 1.59 to 1.65 (measured with clips at 2.8·Es and 3.2·Es), and a
+  Gaussian output at the power ``Es`` 1.60.
+* ``LMS_K16.ENTER = 0x188`` (1.531) and ``EXIT = 0x192`` (1.570). The entry
+  lies 0.02 above the converged low-CSPR link, the exit 0.02 below the
+  lowest of those DD states and 0.06 above the converged low-CSPR link. In
+  a run with ``α = 4`` a lower entry (1.508) did not lift the reset-tap
+  row.
+* ``LMS_K64`` is ``0x01A00196`` (1.586 and 1.625), the 16-QAM values raised
+  by 0.055, the difference of the two orders' ``K`` at 11.5 to 15 dB SNR.
+  No 64-QAM link was run in the study.
+* The RD gain ``α`` of 2 below ``K`` of 1.547 and 3.5 above (see
+  Normalization). With 1 and 1.25, in runs with the clip at 2.4·Es, the
+  starts with much ISI stayed in RD mode or entered DD mode early and
+  stalled at -7 to -8.5 dB on the low-CSPR link. ``α = 4`` in the upper bin
+  gave the same passes and failures, within 0.3 dB, but made the gain mode
+  1.15 times as stiff as the DD loop.
+* The ring floor at 0.8 of the block power. Without it, forced RD mode on
+  the low-CSPR link drifted 0.7 to 2.3 dB at ``k = 10`` over the RD gains
+  tried. At 0.4 it was steadier still (0.1 dB) but slowed the starts with
+  much ISI, which then stayed in RD mode.
+* A constant-modulus first stage was not tried. The runs above reached DD
+  mode from every start without it.
+
+``ENTER``, ``EXIT``, ``LOW`` and ``HIGH`` of the MSE and power tests keep
+their reset values. Firmware that knows its link can set tighter ``K``
+thresholds: the 2-sps link alone separates its converged state (1.44) from
+the false state (1.59) by far more than the reset values assume.
 
 Tap guard
 ---------
@@ -634,6 +975,15 @@ Resets
      - 0
      - 0
    * - power estimate ``P`` and running power ``W``
+     - load from the next valid block
+     - load from the next valid block
+   * - running means ``A2L``, ``A4L``, ``A2S``, ``A4S``
+     - 0, load from the next valid block
+     - 0, load from the next valid block
+   * - ring offset ``φ``
+     - 0
+     - 0
+   * - ring power ``A_R``
      - load from the next valid block
      - load from the next valid block
    * - valid bits, gradients in flight, suppression counter
@@ -731,13 +1081,7 @@ eigenvalue of a 25-tap window is twice the mean ``P``. We computed it as
 2.00 without noise and 1.99 at 20 dB SNR for raised-cosine roll-offs of
 0.05, 0.1 and 0.2. Noise and residual beat interference at 6 dB CSPR lower
 the ratio further, so the in-band gain is ``g_in = 2·B·2^-k`` at both CSPRs.
-An RD error scaled by a constant ``c`` has ``c·2·E|s|⁴/Es`` times the DD
-gain along the gain of the whole tap vector and ``c·Es`` times it in every
-other mode. The common-scale term adds ``c·4·Es`` along the gain, so that
-mode has ``c·2·(E|s|⁴ + 2·Es²)/Es`` times the DD gain. The constants ``M``
-set ``c = Es/(2·(E|s|⁴ + 2·Es²))``, so the largest RD gain equals the DD
-gain and the other RD modes are slower by ``Es²/(2·(E|s|⁴ + 2·Es²))`` (0.15
-for 16-QAM and for 64-QAM).
+The DD table below therefore holds for every mode of the DD loop.
 
 A mode with a loop delay of ``D`` blocks obeys
 ``v(n+1) = v(n) - g·v(n+1-D)``, which is stable for
@@ -803,12 +1147,64 @@ bound, and the running MSE does not show it, because it is measured against
 the decisions. Steps of 2^-7 and smaller were not measured this way, and
 ``k = 16`` stayed within 0.6 dB in every case.
 
-Those figures predate the common-scale term of the RD error. In the model
-with it, forced RD mode from the floating-point taps over 8,000 blocks at
-140 lanes kept the output MSE within 0.74 dB of its first 100 blocks and the
-gain within 0.19 dB at ``k = 10`` on both links. At ``k = 6`` the MSE rose
-1.53 dB on the 2-sps link and 2.41 dB on the low-CSPR link, with the gain
-within 0.65 dB (``make lms-startup``).
+Those figures predate the present RD error.
+
+Radius-directed mode
+~~~~~~~~~~~~~~~~~~~~
+
+The RD error ``e = z·r·2^-Q`` is scaled by ``c = α/Es`` through ``M``. Its
+gain relative to the DD loop is ``α·h`` in a mode of the taps, where ``h``
+is the stiffness of ``r`` in that mode relative to ``Es``. The projection
+and the scaled rings leave only the common-scale term along the gain of the
+whole tap vector, ``h = P̄/(4·Es)`` or about 0.27 with the offset and the
+clip. In the ISI modes ``h`` depends on the noise and the ISI. We computed
+it by differentiating the mean error of the RD error as specified (scaled
+rings, floor, offset of the same block) on 16-QAM and 64-QAM with Gaussian
+noise at 9 to 30 dB SNR and Gaussian ISI of -40 to +5 dB, both along the
+ISI itself and along an independent direction. The largest values per range
+of the clipped ``K`` (see Running means) were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``K``
+     - Largest ``h`` (ISI)
+     - ``h`` (gain)
+     - K bin, ``α``
+     - Largest RD gain against DD (ISI, gain)
+   * - 1.32 to 1.36
+     - 0.47 (16-QAM, 30 dB)
+     - 0.26
+     - 0, 2
+     - 0.94, 0.53
+   * - 1.36 to 1.547
+     - 0.21
+     - 0.27
+     - 0, 2
+     - 0.42, 0.55
+   * - 1.547 to 1.61 (a Gaussian output reads 1.60)
+     - 0.22
+     - 0.29
+     - 1, 3.5
+     - 0.77, 1.00
+
+So no RD mode is stiffer than the DD loop of the same step, and the DD
+table holds for RD mode as well. The bin follows the long-span ``K``, which
+lags the output by about 64 blocks. When a clean link converges through the
+bin edge, ``α = 3.5`` can meet ``h = 0.47`` for that long, a gain of 1.65
+times the DD gain. RD mode therefore never steps faster than 2^-9 (``k`` is
+raised to 9, see Update), where even that gain is 0.14 of the limit. A
+step of 2^-6 to 2^-8 applies in DD mode only.
+
+In the model (``make lms-startup``), forced RD mode from the floating-point
+taps over 8,000 blocks at 140 lanes kept the output MSE within 1.0 dB of its
+first 100 blocks on the 2-sps link and 0.4 dB on the low-CSPR link at
+``k = 10``, with the gain within 0.4 dB. With the taps frozen the same
+windows rose 0.72 dB on the 2-sps link. At ``k = 6`` (run at 2^-9) the MSE
+rose 1.15 dB and 0.86 dB, with the gain within 0.5 dB. With RD mode
+limited to 2^-8 it rose 1.5 dB and 1.4 dB. The rise comes from the RD fixed
+point, which is not the least-squares one, and from the gradient noise of
+the RD error, not from a growing mode.
 
 Convergence at ``k = 10``: a single in-band mode with an excess of ``X``
 times the steady-state MSE would fall to the 1 dB target in
@@ -824,5 +1220,41 @@ A start more than about 4 dB above steady state misses the 30,000-symbol
 target. A preload at a random sampling phase can start up to about 13 dB
 above, so firmware must pick the preload closest in sampling phase. The
 search must cover the window phase ``p`` (0 and 1) as well as four tap sets
-spaced T/8, which gives eight candidates, and can for example take the best
-of them by MSE.
+spaced T/8, which gives eight candidates, each tried with ``FREEZE`` set,
+and takes the one with the lowest running ``K`` (from ``LMS_Z2`` and
+``LMS_Z4``), with the MSE to break a tie. The model's firmware helper
+(``dv/model/firmware.py``) gives these candidates, fitted to the inverse
+dispersion over the signal band only, and the ranking.
+
+The 2-sps convergence run of release 1.0 stalled 1.41 dB above the steady
+state. We looked for the cause in a longer model run at 140 lanes on a
+40 km 2-sps link at a sampling phase of 0.7 sample, with the present LMS at
+its reset values and ``k = 10`` (``dv/model/lms_startup.py --plateau``,
+which ``make lms-startup`` does not run). The eight candidates above, tried
+with the LMS frozen for 300 blocks, read ``K`` from 1.415 to 1.591, and the
+lowest ``K`` was also the lowest MSE. From that preload the output MSE was
+5.8 dB above the run from the least-squares taps over the first 50 blocks,
+0.80 dB above over the 50 blocks before symbol 30,000, and 0.2 to 0.34 dB
+above from block 1,000 to 6,000. We split the difference of the two tap
+vectors by where its output power lies, with the input spectrum of the
+link:
+
+* The preload solution sits one symbol later (centre of mass +0.57 against
+  -0.59 samples at block 428). The LMS keeps that delay, and it costs
+  nothing by itself: once it is removed, the two solutions differ by
+  0.004·Es after 6,000 blocks.
+* At block 428 the rest is 0.015·Es, of which 48 % lies in the roll-off
+  band (0.225 to 0.275 cycles per sample), which carries 4.8 % of the input
+  power, 38 % in the core of the band and 14 % out of band.
+
+The excess at 30,000 symbols is therefore mostly the slow convergence of
+the roll-off modes, whose eigenvalues are about 20 times below the in-band
+gain of the table above, and of the weaker in-band modes, and neither the
+centre of mass nor the out-of-band taps. A preload shaped in the roll-off
+like a least-squares equalizer (``P/(P² + A² + n)``, with ``P`` the
+raised-cosine spectrum and ``A`` its alias), tried outside the helper on a
+link of the same kind, was not better (0.82 dB against 0.58 dB), so the
+specification is unchanged. The model run stays within the 1 dB target,
+but it does not reproduce the 1.41 dB of the release 1.0 test, which used
+the whole-band preload and the old RD error, and the test itself has to be
+run again on the new RTL.

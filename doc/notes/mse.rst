@@ -193,11 +193,15 @@ equalized output SNR is only about 10 to 12 dB:
      - 0x019E (-22.0 dB)
      - 0x040F (-18.0 dB)
 
-``M`` is measured against the decisions, so it reads low both at convergence
-and when the output gain has collapsed or the phase detector has locked
-falsely. A threshold near -11 dB therefore cannot tell these apart alone.
-The LMS engine also requires the running output power inside
-``LMS_POWER_WINDOW`` before it enters decision-directed mode (LMS notes,
-section Mode switch), which rejects a collapsed gain. A phase false lock
-keeps the power and is not rejected by the window. The reasoning for the
-reset values is in the LMS notes, section Mode switch.
+``M`` is measured against the decisions, so it folds the noise onto them
+and reads low both at convergence and when the output gain has collapsed,
+when the output sits at a low gain with much residual ISI, or when the
+phase detector has locked falsely. A threshold near -11 dB therefore cannot
+tell these apart alone. Before it enters decision-directed mode, the LMS
+engine also requires the running output power inside ``LMS_POWER_WINDOW``,
+which rejects a collapsed gain, and the short-span fourth moment ``K`` of
+the output below its entry threshold (``LMS_K16``, ``LMS_K64``), which
+rejects a state of low gain and much ISI. A long-span ``K`` above the exit
+threshold sends it back. A phase false lock keeps both the power and ``K``
+and is rejected by neither. The reasoning for the reset values is in the
+LMS notes, section Mode switch.

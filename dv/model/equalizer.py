@@ -55,6 +55,10 @@ class LmsConfig:
     power_high: int = 0x80
     guard_thresh: int = 64
     guard_holdoff: int = 32
+    k16_enter: int = 0x188  # thresholds of K, unsigned 2.8
+    k16_exit: int = 0x192
+    k64_enter: int = 0x196
+    k64_exit: int = 0x1A0
 
 
 @dataclass
@@ -131,9 +135,26 @@ def lms_recip_table():
 
 LMS_RECIP = lms_recip_table()
 LMS_GAIN_DD = 2048
-LMS_GAIN_RD = (493, 462)
+LMS_GAIN_RD = ((1638, 2867), (1560, 2731))  # order, K bin
+LMS_RD_SHIFT = (2, 4)
+LMS_COMMON_SHIFT = 10  # weight 1/8 of the common-scale term, LSB 2^-7
+LMS_RD_STEP_MIN = 9  # largest RD step 2^-9
+RING_POWER_SPAN = 70  # symbols of the power that scales the rings
+OFFSET_SPAN = 10  # error symbols of the ring offset average
 LMS_ES = (10, 42)
+LMS_K_BIN = (396, 410)  # K of 1.547 and 1.602, unsigned 2.8
+LMS_K_CLIP = (240, 1008)  # |z|^2 of 3 Es, LSB 2^-3
+LMS_RING_FLOOR = 3277  # ring errors clipped at 0.8 of the block power
 RUNNING_SHIFT = 4  # running output power over 16 blocks
+LONG_SPAN = 4000  # symbols of the running means
+SHORT_SPAN = 1000
+MEANS_DELAY = 2  # cycles from the running means to the comparisons
+RING_OFFSET_DELAY = 3  # cycles from a block on i_zc to its ring offset load
+RING_OFFSET_DELAY_AVERAGED = 5  # the same where the sums are averaged (NF > 0)
+
+
+def span_shift(span, symbols):
+    return int(round(math.log2(span / symbols)))
 
 
 def snr_table():
@@ -311,20 +332,100 @@ def block_power(y_i, y_q, symbols):
     return (total * scale + (1 << 15)) >> 16
 
 
-def lms_rd_error(a, b, qam64, power_n):
-    rings = (2, 10, 18, 26, 34, 50, 58, 74, 98) if qam64 else (2, 10, 18)
-    mids = (6, 14, 22, 30, 42, 54, 66, 86) if qam64 else (6, 14)
-    shift_q = 6 if qam64 else 4
-    s = a * a + b * b
+def square_word(s):
+    """|z|^2 rounded to 12 bits, LSB 2^-3."""
+    return np.minimum((np.asarray(s, dtype=np.int64) + (1 << 10)) >> 11, 4095)
+
+
+def block_fourth(y_i, y_q, symbols, qam64):
+    """Mean of min(|z|^2, 3 Es)^2 of one FFE output block, LSB 2^-6."""
+    clipped = np.minimum(square_word(y_i * y_i + y_q * y_q), LMS_K_CLIP[qam64])
+    total = int(np.sum(clipped ** 2))
+    scale = (2 ** 17 + symbols) // (2 * symbols)
+    return (total * scale + (1 << 15)) >> 16
+
+
+LMS_RINGS = ((2, 10, 18), (2, 10, 18, 26, 34, 50, 58, 74, 98))
+LMS_MIDS = ((6, 14), (6, 14, 22, 30, 42, 54, 66, 86))
+
+
+def ring_constants(values, es):
+    return tuple(int(math.floor(4096 * value / es + 0.5)) for value in values)
+
+
+LMS_RING_C = tuple(ring_constants(LMS_RINGS[order], LMS_ES[order]) for order in (0, 1))
+LMS_MID_C = tuple(ring_constants(LMS_MIDS[order], LMS_ES[order]) for order in (0, 1))
+
+
+def nearest_ring(s, qam64, power_n):
+    """Nearest ring of every symbol, LSB 2^-14; the rings scale with the block power."""
+    rings = [(power_n * c + 2048) >> 12 for c in LMS_RING_C[qam64]]
+    mids = [(power_n * c + 2048) >> 12 for c in LMS_MID_C[qam64]]
     ring = np.full(s.shape, rings[0], dtype=np.int64)
     for mid, above in zip(mids, rings[1:]):
-        ring = np.where(s >= mid << 14, above, ring)
-    common = ((LMS_ES[qam64] << 14) - power_n) << 1
-    r = saturate(((ring << 14) + common + 64 - s) >> 7, 14)
-    shift = 7 + shift_q
+        ring = np.where(s >= mid, above, ring)
+    return ring
+
+
+def ring_error(s, qam64, power_n):
+    """Nearest-ring error, LSB 2^-7, clipped below at a fraction of the block power."""
+    rho = (nearest_ring(s, qam64, power_n) - s + 64) >> 7
+    rho = np.maximum(rho, -((power_n * LMS_RING_FLOOR + (1 << 18)) >> 19))
+    return np.minimum(rho, (1 << 17) - 1)
+
+
+def ring_sums(a, b, qam64, power_n):
+    """Sums of the nearest-ring errors weighted by |z|^2 and of the weights."""
+    s = a * a + b * b
+    t = square_word(s)
+    return int(np.sum(ring_error(s, qam64, power_n) * t)), int(np.sum(t))
+
+
+def ring_offset(n, d):
+    """Weighted mean ring error n/d, LSB 2^-7."""
+    if d == 0:
+        return 0
+    lead = d.bit_length() - 1
+    index = ((d << 6) >> lead) - 64
+    return int(saturate((n * LMS_RECIP[index] + (1 << (11 + lead))) >> (12 + lead), 18))
+
+
+def lms_rd_error(a, b, qam64, power_n, offset=0):
+    s = a * a + b * b
+    common = ((LMS_ES[qam64] << 14) - power_n) >> LMS_COMMON_SHIFT
+    r = saturate(ring_error(s, qam64, power_n) + common - offset, 14)
+    shift = 7 + LMS_RD_SHIFT[qam64]
     e_i = saturate((a * r + (1 << (shift - 1))) >> shift, SOFT_W)
     e_q = saturate((b * r + (1 << (shift - 1))) >> shift, SOFT_W)
     return e_i, e_q
+
+
+@dataclass
+class KStats:
+    """Running means of one span reduced for the comparisons with K."""
+    x4: int = 0
+    y: int = 0
+    loaded: bool = False
+
+    def below(self, kappa):
+        return self.loaded and (self.x4 << 16) < kappa * self.y
+
+    def above(self, kappa):
+        return self.loaded and (self.x4 << 16) > kappa * self.y
+
+    def at_least(self, kappa):
+        return self.loaded and (self.x4 << 16) >= kappa * self.y
+
+
+def k_stats(a2, a4, shift, loaded):
+    x2 = min(a2 >> (shift + 7), 65535)
+    return KStats(a4 >> shift, x2 * x2, loaded)
+
+
+def running_mean(acc, value, shift, loaded):
+    if not loaded or shift == 0:
+        return value << shift
+    return acc - ((acc + (1 << (shift - 1))) >> shift) + value
 
 
 def lms_dd_error(a, b, za, zb, theta, qam64):
@@ -508,6 +609,8 @@ class LmsOut:
     upd_bank: int = 0
     upd_delta_i: np.ndarray = None
     upd_delta_q: np.ndarray = None
+    z2_mean: int = 0
+    z4_mean: int = 0
 
 
 @dataclass
@@ -543,6 +646,12 @@ class Equalizer:
         self.err_symbols = lanes // 14
         self.hist = -(-24 // lanes)
         self.recip = (2 ** 17 + self.symbols) // (2 * self.symbols)
+        self.long_shift = span_shift(LONG_SPAN, self.symbols)
+        self.short_shift = span_shift(SHORT_SPAN, self.symbols)
+        self.rd_extra = max(span_shift(70, lanes), 0)  # RD step slowed by 4 at 14 lanes, 0 at 140
+        self.ring_shift = span_shift(RING_POWER_SPAN, self.symbols)
+        self.offset_shift = span_shift(OFFSET_SPAN, self.err_symbols)
+        self.offset_delay = RING_OFFSET_DELAY_AVERAGED if self.offset_shift else RING_OFFSET_DELAY
         self.cycle = 0
         self.bank = TapBank()
         self.resets = {}  # cycle: (hard, any)
@@ -560,6 +669,8 @@ class Equalizer:
         self.shift_log = {}
         self.ms = {}
         self.mode_log = {}
+        self.means_log = {}
+        self.offset_loads = {}
         self.statistics = {"updates": 0, "shifts": 0, "slips": 0, "mode_changes": 0,
                            "saturations": 0, "swaps": 0, "dd_blocks": 0, "rd_blocks": 0,
                            "frozen": 0, "suppressed": 0, "held": 0, "cancelled": 0, "upper_rail": 0,
@@ -581,6 +692,12 @@ class Equalizer:
         self.power_loaded = False
         self.running = 0
         self.running_loaded = False
+        self.means = [0, 0, 0, 0]  # A2L, A4L, A2S, A4S
+        self.means_loaded = False
+        self.ring_offset = 0
+        self.ring_sums = [0, 0]
+        self.ring_power = 0
+        self.ring_power_loaded = False
         self.hold = 0
         self.reset_hold = 0 if hard else RESET_HOLD
         if hard:
@@ -749,6 +866,12 @@ class Equalizer:
             self.mf = self.mf + rsh(delta, average["shift"])
             self.mse_order = average["order"]
             mse_valid = 1
+        load = self.offset_loads.pop(c, None)
+        if load is not None and self.quiet(load[0] + 1, c):
+            shift = self.offset_shift
+            self.ring_sums = [acc - ((acc + (1 << shift >> 1)) >> shift) + value if shift else value
+                              for acc, value in zip(self.ring_sums, load[1])]
+            self.ring_offset = ring_offset(*self.ring_sums)
         if any_reset:
             self._reset_state(hard)
         if hard:
@@ -803,6 +926,15 @@ class Equalizer:
                 cur.mse.noise_scale)
         self.demap_blocks[c] = entry
 
+    def k_view(self, c):
+        """Long and short K statistics from the running means held in cycle c."""
+        entry = self.means_log.get(c)
+        if entry is None:
+            return KStats(), KStats()
+        (a2l, a4l, a2s, a4s), loaded = entry
+        return (k_stats(a2l, a4l, self.long_shift, loaded),
+                k_stats(a2s, a4s, self.short_shift, loaded))
+
     def _lms_block(self, c, cur, pending, any_reset):
         zc = cur.cpr
         if zc.apply:
@@ -810,27 +942,44 @@ class Equalizer:
         settings = self.lms_active
         mode = self.mode
         self.mode_log[c] = mode
+        self.means_log[c] = (tuple(self.means), self.means_loaded)
         self.mode_change = 0
         if zc.valid and not any_reset:
             u = zc.block
             power_n = block_power(zc.y_i, zc.y_q, self.symbols)
+            self.ring_power = running_mean(self.ring_power, power_n, self.ring_shift,
+                                           self.ring_power_loaded)
+            self.ring_power_loaded = True
+            power_r = self.ring_power >> self.ring_shift
+            long_k, short_k = self.k_view(c - MEANS_DELAY)
+            k_bin = int(long_k.at_least(LMS_K_BIN[zc.qam64]))
             self.statistics["dd_blocks" if mode else "rd_blocks"] += 1
-            self.gradients[u] = self._gradient(u, zc, mode, settings, c, power_n)
+            self.gradients[u] = self._gradient(u, zc, mode, settings, c, power_r, k_bin)
             self.gradients[u]["held"] = int(self.reset_hold != 0)
+            if u in self.ms:
+                j = 7 * np.arange(self.err_symbols) + self.ms[u]
+                self.offset_loads[c + self.offset_delay] = (
+                    c, ring_sums(zc.y_i[j], zc.y_q[j], zc.qam64, power_r))
 
             # Window test on W before this block's own update
             es = LMS_ES[zc.qam64]
             below = self.running_loaded and self.running < (settings.power_low * es << 12)
             inside = (self.running_loaded and not below
                       and self.running <= (settings.power_high * es << 12))
+            if zc.qam64:
+                k_enter, k_exit = settings.k64_enter, settings.k64_exit
+            else:
+                k_enter, k_exit = settings.k16_enter, settings.k16_exit
             if settings.force_mode == FORCE_RD:
                 new_mode = 0
             elif settings.force_mode == FORCE_DD:
                 new_mode = 1
             elif mode == 0:
-                new_mode = int(cur.mse.mse < settings.mse_enter and inside)
+                new_mode = int(cur.mse.mse < settings.mse_enter and short_k.below(k_enter)
+                               and inside)
             else:
-                new_mode = int(not (cur.mse.mse > settings.mse_exit or below))
+                new_mode = int(not (cur.mse.mse > settings.mse_exit or long_k.above(k_exit)
+                                    or below))
 
             # RUNNING POWER
             if self.running_loaded:
@@ -840,6 +989,14 @@ class Equalizer:
                 self.running = power_n << RUNNING_SHIFT
                 self.running_loaded = True
 
+            # RUNNING MEANS
+            fourth = block_fourth(zc.y_i, zc.y_q, self.symbols, zc.qam64)
+            shifts = (self.long_shift, self.long_shift, self.short_shift, self.short_shift)
+            values = (power_n, fourth, power_n, fourth)
+            self.means = [running_mean(acc, value, shift, self.means_loaded)
+                          for acc, value, shift in zip(self.means, values, shifts)]
+            self.means_loaded = True
+
             if self.reset_hold:
                 self.reset_hold -= 1
             if new_mode != mode:
@@ -848,7 +1005,7 @@ class Equalizer:
                 self.statistics["mode_changes"] += 1
                 self.events.append((c, f"LMS mode {'DD' if new_mode else 'RD'}"))
 
-    def _gradient(self, u, zc, mode, settings, c, power_n):
+    def _gradient(self, u, zc, mode, settings, c, power_n, k_bin):
         ffe = self.ffe_blocks.get(u)
         result = {"valid": 0, "block": u}
         if ffe is None or not ffe["candidate"] or u not in self.ms:
@@ -860,7 +1017,7 @@ class Equalizer:
         if mode:
             e_i, e_q = lms_dd_error(a, b, zc.z_i[j], zc.z_q[j], zc.theta, qam64)
         else:
-            e_i, e_q = lms_rd_error(a, b, qam64, power_n)
+            e_i, e_q = lms_rd_error(a, b, qam64, power_n, self.ring_offset)
         ext_i, ext_q = self.extended(u)
         index = 2 * j[:, None] + ffe["p"] - np.arange(TAPS)[None, :] + 24
         xi, xq = ext_i[index], ext_q[index]
@@ -871,9 +1028,10 @@ class Equalizer:
         power_n = self.err_symbols * max(power, 1 << 15)
         lead = power_n.bit_length() - 1
         index_r = (power_n >> (lead - 6)) - 64
-        gain = LMS_GAIN_DD if mode else LMS_GAIN_RD[qam64]
+        gain = LMS_GAIN_DD if mode else LMS_GAIN_RD[qam64][k_bin]
         factor = (LMS_RECIP[index_r] * gain + 512) >> 10
-        shift = lead + settings.step_k - 17
+        step_k = settings.step_k if mode else max(settings.step_k, LMS_RD_STEP_MIN) + self.rd_extra
+        shift = lead + step_k - 17
         g_i = (g_i * factor + (1 << (shift - 1))) >> shift
         g_q = (g_q * factor + (1 << (shift - 1))) >> shift
         return {"valid": 1, "block": u, "g_i": g_i, "g_q": g_q, "bank": ffe["bank"],
@@ -971,6 +1129,8 @@ class Equalizer:
 
         # LMS
         lms = LmsOut(dd_mode=self.mode, mode_change=self.mode_change)
+        lms.z2_mean = self.means[0] >> self.long_shift
+        lms.z4_mean = self.means[1] >> (self.long_shift - 6)
         lms.slip = self.bank_events.get(c - 1, {}).get("slip", 0) if self.quiet(c - 1, c, True) else 0
         if self.decision and not self.swap_seen(nxt):
             lms.shift_valid = 1
@@ -1011,7 +1171,8 @@ class Equalizer:
         old = c - self.KEEP
         for log in (self.resets, self.x_log, self.views, self.bank_events, self.ffe_blocks,
                     self.cpr_blocks, self.demap_blocks, self.mf_log, self.gradients,
-                    self.power_log, self.shift_log, self.ms, self.mode_log):
+                    self.power_log, self.shift_log, self.ms, self.mode_log, self.means_log,
+                    self.offset_loads):
             for key in [key for key in log if key < old]:
                 del log[key]
 

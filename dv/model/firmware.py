@@ -41,3 +41,48 @@ def tap_words(taps):
         imag = int(np.clip(np.round(tap.imag * TAP_REG_SCALE), -32768, 32767))
         words.append((real & 0xFFFF) | (imag & 0xFFFF) << 16)
     return words
+
+
+# PRELOAD SEARCH
+SIGNAL_EDGE = 0.275  # band edge of the signal, cycles per sample ((1 + roll-off)/4)
+STOP_WEIGHT = 0.1
+DELAYS = (0.0, 0.25, 0.5, 0.75)  # fractional delays in samples, T/8 apart
+
+
+def band_limited_taps(length_km, gain, delay=0.0, taps=TAPS, edge=SIGNAL_EDGE):
+    """Inverse dispersion of ``length_km``, delayed by ``delay`` samples,
+    fitted over the signal band and to zero above it with a low weight, so
+    that the taps do not raise the noise outside the band."""
+    sample_rate = stimulus.BAUD * stimulus.SAMPLES_PER_SYMBOL
+    frequency = np.linspace(-0.5, 0.5, GRID, endpoint=False)
+    inverse = np.conj(stimulus.dispersion_response(GRID, sample_rate, length_km))
+    inverse = np.fft.fftshift(inverse) * np.exp(-2j * np.pi * frequency * (CENTRE + delay))
+    inside = np.abs(frequency) <= edge
+    weight = np.where(inside, 1.0, STOP_WEIGHT)
+    basis = np.exp(-2j * np.pi * np.outer(frequency, np.arange(taps)))
+    fitted, *_ = np.linalg.lstsq(basis * weight[:, None], np.where(inside, inverse, 0) * weight,
+                                 rcond=None)
+    return gain * fitted
+
+
+def preload_candidates(length_km, gain, delays=DELAYS):
+    """Candidates to try with the LMS frozen: (label, taps, p) for each window
+    phase p and fractional delay, together spanning one symbol in T/8 steps."""
+    candidates = []
+    for p in (0, 1):
+        for delay in delays:
+            taps = band_limited_taps(length_km, gain, delay)
+            candidates.append((f"p={p} delay {delay:.2f}", taps, p))
+    return candidates
+
+
+def k_reading(z2, z4):
+    """K from the LMS_Z2 and LMS_Z4 readings."""
+    return z4 * 2 ** 16 / z2 ** 2 if z2 else float("inf")
+
+
+def rank_candidates(readings):
+    """Indices of the candidates, best first, from their readings
+    (LMS_Z2, LMS_Z4, MSE register): lowest K, then lowest MSE."""
+    keys = [(k_reading(z2, z4), mse) for z2, z4, mse in readings]
+    return sorted(range(len(keys)), key=lambda index: keys[index])

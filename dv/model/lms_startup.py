@@ -8,7 +8,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from model import equalizer as eq  # noqa: E402
-from model import float_rx, recon, stimulus, targets  # noqa: E402
+from model import firmware, float_rx, recon, stimulus, targets  # noqa: E402
 
 LANES = 140
 SYMBOLS = LANES // 2
@@ -21,7 +21,8 @@ BUILDS = {
     "low_cspr": {"low_cspr": True, "cspr_db": 6.0, "seed": 12},
 }
 # label: scale of the float taps (0 for the reset taps), float output MSE in
-# dB after random taps are added, delay in samples
+# dB after random taps are added (a string: dB above the float FFE), delay in
+# samples
 STARTS = {
     "float taps": (1.0, None, 0.0),
     "reset taps": (0.0, None, 0.0),
@@ -32,9 +33,21 @@ STARTS = {
     "MSE -3 dB": (1.0, -3.0, 0.0),
     "MSE -5 dB": (1.0, -5.0, 0.0),
     "MSE -7 dB": (1.0, -7.0, 0.0),
+    "10 dB above": (1.0, "10", 0.0),
     "delay T/4": (1.0, None, 0.5),
     "delay 3T/8": (1.0, None, 0.75),
+    "false state": (0.7, -6.0, 0.0),
 }
+# Blocks in forced DD mode before the automatic rule takes over
+FORCED_DD = {"false state": 1000}
+
+# Convergence plateau on a 40 km 2-sps link at a fractional sampling phase
+PLATEAU_KM = 40.0
+PLATEAU_PHASE = 0.7
+PLATEAU_BLOCKS = 6000
+TRIAL_BLOCKS = 300  # frozen blocks per preload candidate
+TARGET_BLOCK = 428  # the block that ends at symbol 30,000
+ROLL_OFF_CORE = 0.225  # cycles per sample, (1 - roll-off)/4
 
 
 # FFE INPUT CACHE
@@ -68,15 +81,21 @@ def reconstruct(codes, low_cspr, blocks, gain_set, nco_freq):
     return np.array(words_i), np.array(words_q)
 
 
-def build_cache(name, blocks, folder):
-    path = os.path.join(folder, f"lms_startup_{name}_{blocks}.npz")
+def build_cache(name, blocks, folder, length_km=0.0, phase=0.0):
+    """FFE input blocks and the float receiver's taps of a link, back to back
+    unless ``length_km`` is given (with its own seed and sampling phase)."""
+    fibre = f"_{length_km:g}km_{phase:g}" if length_km else ""
+    path = os.path.join(folder, f"lms_startup_{name}{fibre}_{blocks}.npz")
     if os.path.exists(path):
         return dict(np.load(path))
     build = BUILDS[name]
-    rng = np.random.default_rng(build["seed"])
+    rng = np.random.default_rng(build["seed"] + (100 if length_km else 0))
     symbol_count = (blocks + SETTLE_BLOCKS + 200) * SYMBOLS
-    config = stimulus.LinkConfig(cspr_db=build["cspr_db"], snr_db=20.0)
+    config = stimulus.LinkConfig(cspr_db=build["cspr_db"], snr_db=20.0, length_km=length_km)
     link = stimulus.make_link(rng, symbol_count, config)
+    if length_km:
+        delayed = targets.fractional_delay(link.intensity, phase)
+        link.codes = stimulus.quantize(delayed, config.adc_scale, config.dark_level)
     word = stimulus.offset_word(link.offset_hz)
     gain_set = int(round(256 * 256 / np.mean(link.codes)))
     codes = stimulus.blocks(link.codes, LANES)
@@ -118,6 +137,8 @@ def start_taps(cache, scale, mse_db=None, delay=0.0, seed=3):
         frequency = np.fft.fftfreq(size)
         taps = np.fft.ifft(np.fft.fft(taps, size) * np.exp(-2j * np.pi * frequency * delay))
         taps = taps[:eq.TAPS]
+    if isinstance(mse_db, str):
+        mse_db = float(mse_db) - float(cache["float_snr"])
     if mse_db is not None:
         rng = np.random.default_rng(seed)
         noise = rng.standard_normal(taps.size) + 1j * rng.standard_normal(taps.size)
@@ -142,24 +163,44 @@ def load_bank(model, field_taps, p):
 
 
 # RUN
-def run(cache, field_taps, p, lag, blocks, lms=None):
+def running_k(out):
+    """K of the long-span running means as firmware reads it."""
+    z2, z4 = out.lms.z2_mean, out.lms.z4_mean
+    return z4 * 2 ** 16 / z2 ** 2 if z2 else 0.0
+
+
+def run(cache, field_taps, p, lag, blocks, lms=None, forced_dd=0, snapshots=None):
     """Drive the equalizer model with the cached FFE input blocks; per block
-    the output, the sent symbols, the mode, the running MSE and W."""
+    the output, the sent symbols, the mode, the running MSE, W and K. With
+    ``forced_dd`` the first blocks run in forced DD mode. ``snapshots`` maps
+    a block count to None and receives the active taps and p at it."""
     model = eq.Equalizer(LANES)
     load_bank(model, field_taps, p)
     pending = eq.EqConfig()
     pending.ffe.bank_sel = 1
     if lms is not None:
         pending.lms = lms
+    if forced_dd:
+        pending.lms.force_mode = eq.FORCE_DD
     x_i, x_q = cache["x_i"], cache["x_q"]
     rows = []
     for block in range(x_i.shape[0]):
+        apply = int(block == 0)
+        if forced_dd and block == forced_dd:
+            pending = pending.copy()
+            pending.lms.force_mode = 0
+            apply = 1
         out = model.step(eq.EqCycle(x_valid=1, x_i=x_i[block], x_q=x_q[block], pending=pending,
-                                    x_apply=int(block == 0)))
+                                    x_apply=apply))
         cpr = out.cpr
         if cpr.valid:
             z = (cpr.z_i + 1j * cpr.z_q) / targets.SOFT_SCALE
-            rows.append([cpr.block, z, None, out.lms.dd_mode, out.mse.mse, model.running])
+            rows.append([cpr.block, z, None, out.lms.dd_mode, out.mse.mse, model.running,
+                         running_k(out)])
+            if snapshots is not None and len(rows) in snapshots:
+                bank = model.bank.active
+                taps = (model.bank.acc_i[bank] + 1j * model.bank.acc_q[bank]) / 2 ** 22
+                snapshots[len(rows)] = (taps, model.bank.p[bank])
         if len(rows) >= blocks:
             break
 
@@ -184,27 +225,121 @@ def figures(rows, first, count):
     return gain, targets.db(mse)
 
 
-def summary(rows):
+def summary(rows, first=0):
+    """Figures of a run; the DD entry and the mode changes count from block
+    ``first`` (the end of a forced start)."""
     modes = np.array([row[3] for row in rows])
-    entered = np.nonzero(modes)[0]
+    entered = np.nonzero(modes[first:])[0] + first
     start_gain, start_mse = figures(rows, 0, WINDOW // 5)
     end_gain, end_mse = figures(rows, len(rows) - WINDOW, WINDOW)
+    tail = modes[len(rows) - WINDOW:]
     return {"start_gain": start_gain, "start_mse": start_mse, "end_gain": end_gain,
             "end_mse": end_mse, "dd_at": int(entered[0]) if entered.size else None,
-            "dd_end": bool(modes[-1]), "changes": int(np.sum(np.abs(np.diff(modes))))}
+            "dd_end": bool(np.all(tail)), "changes": int(np.sum(np.abs(np.diff(modes[first:])))),
+            "k_end": float(np.mean([row[6] for row in rows[len(rows) - WINDOW:]]))}
 
 
 def forced_rd(cache, blocks, step_k):
     """Forced RD from the float taps: largest rise of the output MSE over
-    its first window, and largest change of the output gain, in dB."""
+    its first window, and largest change of the output gain, in dB. The
+    same rise with the taps frozen shows how much of it the windows of the
+    link give by themselves."""
     field_taps, p, lag = start_taps(cache, 1.0)
-    rows = run(cache, field_taps, p, lag, blocks, eq.LmsConfig(step_k=step_k,
-                                                               force_mode=eq.FORCE_RD))
-    windows = [figures(rows, first, WINDOW) for first in range(0, len(rows) - WINDOW + 1, WINDOW)]
-    start_gain, start_mse = windows[0]
-    rise = max(mse for _, mse in windows) - start_mse
-    swing = max(abs(targets.db(gain ** 2 / start_gain ** 2)) for gain, _ in windows)
-    return start_gain, start_mse, windows[-1][0], windows[-1][1], rise, swing
+    rises = []
+    for freeze in (0, 1):
+        rows = run(cache, field_taps, p, lag, blocks,
+                   eq.LmsConfig(step_k=step_k, force_mode=eq.FORCE_RD, freeze=freeze))
+        windows = [figures(rows, first, WINDOW)
+                   for first in range(0, len(rows) - WINDOW + 1, WINDOW)]
+        start_gain, start_mse = windows[0]
+        rises.append(max(mse for _, mse in windows) - start_mse)
+        if not freeze:
+            swing = max(abs(targets.db(gain ** 2 / start_gain ** 2)) for gain, _ in windows)
+            result = (start_gain, start_mse, windows[-1][0], windows[-1][1])
+    return (*result, rises[0], swing, rises[1])
+
+
+def use_lanes(lanes):
+    """Run the equalizer at ``lanes`` on the 140-lane input blocks split in
+    order; windows and forced blocks scale, so the symbol counts stay."""
+    global LANES, SYMBOLS, WINDOW
+    split = LANES // lanes
+    if lanes * split != LANES:
+        raise ValueError(f"{lanes} lanes do not divide {LANES}")
+    LANES, SYMBOLS, WINDOW = lanes, lanes // 2, WINDOW * split
+    return split
+
+
+# PLATEAU
+def response_split(preload, reference, x):
+    """Where the difference of two tap vectors lies: the whole-sample delay
+    of ``preload`` against ``reference``, and the output power of the rest in
+    the core of the band, the roll-off and out of band, with the input
+    spectrum of ``x``, relative to Es."""
+    size = 512
+    window = np.hanning(size)
+    spectrum = np.mean([np.abs(np.fft.fft(window * x[first:first + size])) ** 2
+                        for first in range(0, x.size - size, size // 2)], axis=0)
+    spectrum *= np.mean(np.abs(x) ** 2) / np.mean(spectrum)
+    frequency = np.fft.fftfreq(size)
+    basis = np.exp(-2j * np.pi * np.outer(frequency, np.arange(eq.TAPS)))
+    (taps_p, p_p), (taps_r, p_r) = preload, reference
+    ours = (basis @ taps_p) * np.exp(2j * np.pi * frequency * p_p)
+    theirs = (basis @ taps_r) * np.exp(2j * np.pi * frequency * p_r)
+    band = np.abs(frequency) <= firmware.SIGNAL_EDGE
+    best = None
+    for shift in range(-4, 5):
+        moved = theirs * np.exp(-2j * np.pi * frequency * shift)
+        gain = np.sum(np.conj(moved) * ours * spectrum * band) / np.sum(
+            np.abs(moved) ** 2 * spectrum * band)
+        error = np.abs(ours - gain * moved) ** 2 * spectrum / size / 10.0
+        if best is None or np.sum(error * band) < np.sum(best[1] * band):
+            best = (shift, error)
+    shift, error = best
+    core = np.abs(frequency) <= ROLL_OFF_CORE
+    offsets = np.arange(eq.TAPS) - eq.CENTRE
+    centre = [np.sum(offsets * np.abs(taps) ** 2) / np.sum(np.abs(taps) ** 2) - p
+              for taps, p in (preload, reference)]
+    roll_off = band & ~core
+    return {"shift": shift, "core": np.sum(error * core), "roll-off": np.sum(error * roll_off),
+            "out": np.sum(error * ~band), "centre": centre,
+            "roll-off power": np.sum(spectrum * roll_off) / np.sum(spectrum)}
+
+
+def plateau(folder):
+    """The K-ranked firmware preload against the least-squares taps on a
+    40 km 2-sps link at k = 10, and where their tap difference lies."""
+    cache = build_cache("2sps", PLATEAU_BLOCKS + 200, folder, PLATEAU_KM, PLATEAU_PHASE)
+    gain = firmware.preload_gain(BUILDS["2sps"]["cspr_db"])
+    readings = []
+    candidates = firmware.preload_candidates(PLATEAU_KM, gain)
+    for label, taps, p in candidates:
+        rows = run(cache, taps, p, 0, TRIAL_BLOCKS, eq.LmsConfig(freeze=1))
+        tail = rows[-50:]
+        readings.append((np.mean([row[6] for row in tail]), np.mean([row[4] for row in tail])))
+        print(f"preload {label}: K {readings[-1][0]:.3f}, MSE register "
+              f"{targets.db(readings[-1][1] / 65536):.1f} dB", flush=True)
+    label, taps, p = candidates[int(np.argmin([reading[0] for reading in readings]))]
+    field_taps, float_p, lag = start_taps(cache, 1.0)
+    runs = {}
+    for name, start, start_p, start_lag in (("preload", taps, p, None),
+                                            ("least squares", field_taps, float_p, lag)):
+        snapshots = {TARGET_BLOCK: None, PLATEAU_BLOCKS: None}
+        runs[name] = (run(cache, start, start_p, start_lag, PLATEAU_BLOCKS, snapshots=snapshots),
+                      snapshots)
+    print(f"best preload {label}; output MSE in dB, preload and least-squares start")
+    for first in (0, 200, TARGET_BLOCK - 50, 1000, 2000, 4000, PLATEAU_BLOCKS - 100):
+        count = 50 if first < 1000 else 100
+        mse = [figures(runs[name][0], first, count)[1] for name in runs]
+        print(f"blocks {first}..{first + count - 1}: {mse[0]:.2f} {mse[1]:.2f}, "
+              f"{mse[0] - mse[1]:+.2f} dB", flush=True)
+    x = (cache["x_i"][-200:] + 1j * cache["x_q"][-200:]).ravel() / targets.FIELD_SCALE
+    for block in (TARGET_BLOCK, PLATEAU_BLOCKS):
+        split = response_split(runs["preload"][1][block], runs["least squares"][1][block], x)
+        print(f"taps at block {block}: preload {split['shift']:+d} samples from the least-squares "
+              f"start, centre of mass {split['centre'][0]:+.2f} and {split['centre'][1]:+.2f}; "
+              f"difference in Es: core {split['core']:.4f}, roll-off {split['roll-off']:.4f} "
+              f"(input power share {split['roll-off power']:.3f}), out of band {split['out']:.4f}")
 
 
 def main():
@@ -215,7 +350,15 @@ def main():
     parser.add_argument("--rd-steps", default="10,6")
     parser.add_argument("--links", default=",".join(BUILDS))
     parser.add_argument("--starts", default=",".join(STARTS))
+    parser.add_argument("--plateau", action="store_true",
+                        help="run the 40 km convergence plateau study instead")
+    parser.add_argument("--lanes", type=int, default=LANES,
+                        help="equalizer lanes; the 140-lane blocks are split, blocks count at 140")
     args = parser.parse_args()
+    if args.plateau:
+        plateau(args.build)
+        return 0
+    split = use_lanes(args.lanes)
 
     # The demapper output is not used here, so it is skipped for speed
     eq.demap_block = lambda *_: (0, None)
@@ -224,26 +367,31 @@ def main():
     total = max([args.blocks] + [args.rd_blocks] * bool(steps)) + 200
     chosen = args.starts.split(",")
     failures = 0
-    print(f"Start-up at the reset settings, {LANES} lanes, {args.blocks} blocks; "
+    print(f"Start-up at the reset settings, {LANES} lanes, {args.blocks * split} blocks; "
           f"gain and MSE over the first {WINDOW // 5} and the last {WINDOW} blocks")
     print(f"{'link':9s} {'start':12s} {'gain':>6s} {'MSE dB':>7s} {'DD at':>6s} {'changes':>7s} "
-          f"{'gain':>6s} {'MSE dB':>7s}  result")
+          f"{'gain':>6s} {'MSE dB':>7s} {'K':>5s}  result")
     for name in args.links.split(","):
         started = time.monotonic()
         cache = build_cache(name, total, args.build)
+        if split > 1:
+            cache = dict(cache, x_i=cache["x_i"].reshape(-1, LANES),
+                         x_q=cache["x_q"].reshape(-1, LANES))
         reference = None
         for label, start in STARTS.items():
             if label not in chosen and label != "float taps":
                 continue
             field_taps, p, lag = start_taps(cache, *start)
-            result = summary(run(cache, field_taps, p, lag, args.blocks))
+            forced = FORCED_DD.get(label, 0) * split
+            result = summary(run(cache, field_taps, p, lag, args.blocks * split, forced_dd=forced),
+                             forced)
             if reference is None:
                 reference = result
             gain_db = targets.db(result["end_gain"] ** 2 / reference["end_gain"] ** 2)
             mse_db = result["end_mse"] - reference["end_mse"]
             verdict = []
             if not result["dd_end"]:
-                verdict.append("not in DD")
+                verdict.append("not held in DD")
             if abs(gain_db) > 0.5:
                 verdict.append(f"gain {gain_db:+.2f} dB")
             if mse_db > 1.0:
@@ -251,15 +399,17 @@ def main():
             failures += bool(verdict)
             print(f"{name:9s} {label:12s} {result['start_gain']:6.3f} {result['start_mse']:7.2f} "
                   f"{str(result['dd_at']):>6s} {result['changes']:7d} {result['end_gain']:6.3f} "
-                  f"{result['end_mse']:7.2f}  {', '.join(verdict) or 'pass'}", flush=True)
+                  f"{result['end_mse']:7.2f} {result['k_end']:5.3f}  "
+                  f"{', '.join(verdict) or 'pass'}", flush=True)
         for step_k in steps:
-            start_gain, start_mse, end_gain, end_mse, rise, swing = forced_rd(
-                cache, args.rd_blocks, step_k)
+            start_gain, start_mse, end_gain, end_mse, rise, swing, frozen = forced_rd(
+                cache, args.rd_blocks * split, step_k)
             good = rise <= 1.0 and swing <= 0.5
             failures += step_k == 10 and not good
             print(f"{name:9s} {f'RD k={step_k}':12s} {start_gain:6.3f} {start_mse:7.2f} "
                   f"{'-':>6s} {'-':>7s} {end_gain:6.3f} {end_mse:7.2f}  "
-                  f"{args.rd_blocks} blocks, MSE rise {rise:.2f} dB, gain change {swing:.2f} dB, "
+                  f"{args.rd_blocks * split} blocks, MSE rise {rise:.2f} dB (frozen taps {frozen:.2f} dB), "
+                  f"gain change {swing:.2f} dB, "
                   f"{'pass' if good else 'fail'}", flush=True)
         print(f"# {name}: float FFE {float(cache['float_snr']):.2f} dB, "
               f"{time.monotonic() - started:.0f} s", flush=True)

@@ -1,0 +1,207 @@
+// RD/DD mode switch of the LMS engine with its settings and output statistics.
+module bqk_lms_mode
+  import bqk_pkg::*;
+  import bqk_lms_pkg::*;
+#(
+    parameter int unsigned LANES = 140
+) (
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_soft_rst,
+    input  logic     [symbols(LANES)-1:0][SOFT_W-1:0] i_z_i,          // FFE output, 4 cycles ahead
+    input  logic     [symbols(LANES)-1:0][SOFT_W-1:0] i_z_q,
+    input  logic                                      i_early_valid,  // two cycles ahead of i_zc
+    input  logic                                      i_valid,        // block on i_zc
+    input  logic                                      i_apply,
+    input  logic                                      i_qam64,
+    input  logic     [         MSE_W-1:0]             i_mse,
+    // verilator lint_off UNUSEDSIGNAL
+    // The step, freeze, leakage and guard fields are taken by the engine
+    input  lms_cfg_t                                  i_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                      o_qam64,        // order of the block on i_zc
+    output logic     [ BLOCK_POWER_W-1:0]             o_power_early,  // Pr, a cycle ahead of i_zc
+    output logic                                      o_k_bin,        // K bin of the block on i_zc
+    output logic                                      o_dd_mode,
+    output logic                                      o_mode_change,
+    output logic     [      LMS_Z2_W-1:0]             o_z2_mean,
+    output logic     [      LMS_Z4_W-1:0]             o_z4_mean
+);
+
+  // SETTINGS RESET VALUES
+  localparam logic [MSE_W-1:0] ENTER_RESET = 16'h1456;
+  localparam logic [MSE_W-1:0] EXIT_RESET = 16'h2000;
+  localparam logic [WINDOW_W-1:0] LOW_RESET = 8'h28;
+  localparam logic [WINDOW_W-1:0] HIGH_RESET = 8'h80;
+  localparam logic [K_THRESH_W-1:0] K16_ENTER_RESET = 10'h188;
+  localparam logic [K_THRESH_W-1:0] K16_EXIT_RESET = 10'h192;
+  localparam logic [K_THRESH_W-1:0] K64_ENTER_RESET = 10'h196;
+  localparam logic [K_THRESH_W-1:0] K64_EXIT_RESET = 10'h1a0;
+
+  typedef struct packed {
+    logic [1:0]            force_mode;
+    logic [MSE_W-1:0]      mse_enter;
+    logic [MSE_W-1:0]      mse_exit;
+    logic [WINDOW_W-1:0]   power_low;
+    logic [WINDOW_W-1:0]   power_high;
+    logic [K_THRESH_W-1:0] k16_enter;
+    logic [K_THRESH_W-1:0] k16_exit;
+    logic [K_THRESH_W-1:0] k64_enter;
+    logic [K_THRESH_W-1:0] k64_exit;
+    logic                  qam64;
+  } mode_cfg_t;
+
+  localparam mode_cfg_t MODE_CFG_RESET = '{
+      force_mode: FORCE_AUTO,
+      mse_enter: ENTER_RESET,
+      mse_exit: EXIT_RESET,
+      power_low: LOW_RESET,
+      power_high: HIGH_RESET,
+      k16_enter: K16_ENTER_RESET,
+      k16_exit: K16_EXIT_RESET,
+      k64_enter: K64_ENTER_RESET,
+      k64_exit: K64_EXIT_RESET,
+      qam64: 1'b0
+  };
+
+  // SETTINGS
+  // The tagged block already uses the pending set, so the set in effect
+  // bypasses the register in the cycle of the tag.
+  mode_cfg_t pending;
+  mode_cfg_t cfg_r;
+  mode_cfg_t cfg;
+
+  assign pending = '{
+          force_mode: i_cfg.force_mode,
+          mse_enter: i_cfg.mse_enter,
+          mse_exit: i_cfg.mse_exit,
+          power_low: i_cfg.power_low,
+          power_high: i_cfg.power_high,
+          k16_enter: i_cfg.k16_enter,
+          k16_exit: i_cfg.k16_exit,
+          k64_enter: i_cfg.k64_enter,
+          k64_exit: i_cfg.k64_exit,
+          qam64: i_qam64
+      };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r <= MODE_CFG_RESET;
+    end else if (i_apply) begin
+      cfg_r <= pending;
+    end
+  end
+
+  assign cfg = i_apply ? pending : cfg_r;
+  assign o_qam64 = cfg.qam64;
+
+  // BLOCK POWER
+  logic [BLOCK_POWER_W-1:0] power;
+  logic [ LMS_FOURTH_W-1:0] fourth;
+  logic                     power_below;
+  logic                     power_inside;
+
+  bqk_lms_block_power #(
+      .LANES(LANES)
+  ) u_block_power (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_soft_rst   (i_soft_rst),
+      .i_z_i        (i_z_i),
+      .i_z_q        (i_z_q),
+      .i_early_valid(i_early_valid),
+      .i_valid      (i_valid),
+      .i_qam64      (cfg.qam64),
+      .i_low        (cfg.power_low),
+      .i_high       (cfg.power_high),
+      .o_power_early(o_power_early),
+      .o_power      (power),
+      .o_fourth     (fourth),
+      .o_below      (power_below),
+      .o_inside     (power_inside)
+  );
+
+  // RUNNING MOMENTS
+  logic k_below;
+  logic k_above;
+
+  bqk_lms_moments #(
+      .LANES(LANES)
+  ) u_moments (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_soft_rst(i_soft_rst),
+      .i_valid   (i_valid),
+      .i_power   (power),
+      .i_fourth  (fourth),
+      .i_qam64   (cfg.qam64),
+      .i_k_enter (cfg.qam64 ? cfg.k64_enter : cfg.k16_enter),
+      .i_k_exit  (cfg.qam64 ? cfg.k64_exit : cfg.k16_exit),
+      .o_k_below (k_below),
+      .o_k_above (k_above),
+      .o_k_bin   (o_k_bin),
+      .o_z2_mean (o_z2_mean),
+      .o_z4_mean (o_z4_mean)
+  );
+
+  // MODE SWITCH
+  logic dd_r;
+  logic mode_change_r;
+  logic dd_nxt;
+
+  always_comb begin
+    case (cfg.force_mode)
+      FORCE_RD: dd_nxt = 1'b0;
+      FORCE_DD: dd_nxt = 1'b1;
+      default: begin
+        if (dd_r) begin
+          dd_nxt = !((i_mse > cfg.mse_exit) || power_below || k_above);
+        end else begin
+          dd_nxt = (i_mse < cfg.mse_enter) && power_inside && k_below;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      dd_r          <= 1'b0;
+      mode_change_r <= 1'b0;
+    end else begin
+      mode_change_r <= i_valid && (dd_nxt != dd_r);
+      if (i_valid) begin
+        dd_r <= dd_nxt;
+      end
+    end
+  end
+
+  assign o_dd_mode     = dd_r;
+  assign o_mode_change = mode_change_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_mode_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_dd_mode, o_mode_change}));
+
+  a_enter_inside_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      i_valid && !dd_r && !(cfg.force_mode inside {FORCE_RD, FORCE_DD}) && !power_inside
+      |=> !dd_r);
+
+  a_enter_needs_k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      i_valid && !dd_r && !(cfg.force_mode inside {FORCE_RD, FORCE_DD}) && !k_below |=> !dd_r);
+
+  a_leave_below_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      i_valid && dd_r && !(cfg.force_mode inside {FORCE_RD, FORCE_DD}) && power_below |=> !dd_r);
+
+  a_leave_on_k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      i_valid && dd_r && !(cfg.force_mode inside {FORCE_RD, FORCE_DD}) && k_above |=> !dd_r);
+
+  a_mode_change_on_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_change |-> $past(i_valid));
+`endif
+
+endmodule

@@ -1,0 +1,409 @@
+// Ring errors of the LMS error symbols with scaled rings and the ring offset.
+module bqk_lms_rings
+  import bqk_pkg::*;
+  import bqk_lms_pkg::*;
+#(
+    parameter int unsigned ERRORS = 10
+) (
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_soft_rst,
+    input  logic [       ERRORS-1:0][      SOFT_W-1:0] i_z_i,       // three cycles ahead of i_zc
+    input  logic [       ERRORS-1:0][      SOFT_W-1:0] i_z_q,
+    input  logic [BLOCK_POWER_W-1:0]                   i_power,     // Pr, one cycle ahead of i_zc
+    input  logic                                       i_valid,     // block on i_zc
+    input  logic                                       i_qam64,     // order of that block
+    output logic [       ERRORS-1:0][LMS_RADIUS_W-1:0] o_radius     // r, one cycle after i_zc
+);
+
+  localparam int unsigned SQUARE_W = LMS_SQUARE_W;
+  localparam int unsigned SCALED_W = BLOCK_POWER_W + LMS_RING_C_W - 12 + 1;  // v_s, unsigned
+  localparam int unsigned DIFF_W = SCALED_W + 2;  // v_s + 64 - s, signed
+  localparam int unsigned FLOOR_W = BLOCK_POWER_W + 12 - 19 + 1;  // rho_min
+  localparam int unsigned COMMON_SHIFT = 10;  // (Es 2^14 - Pn) >> 10
+  localparam int unsigned COMMON_W = BLOCK_POWER_W - COMMON_SHIFT + 2;
+  localparam int unsigned RHO_MAX = 2 ** (LMS_RHO_W - 1) - 1;
+  localparam int unsigned CEILING_LEVEL = (RHO_MAX + 1) * 2 ** LMS_RING_SHIFT - 1;  // rho > RHO_MAX
+  localparam int unsigned RADIAL_W = DIFF_W + 2;  // v_s + 64 - s + 128 (c - phi)
+  localparam int unsigned TERM_W = LMS_RHO_W + LMS_WORD_W + 1;
+  localparam int unsigned NUMER_W = TERM_W + $clog2(ERRORS);
+  localparam int unsigned WEIGHT_W = LMS_WORD_W + $clog2(ERRORS);
+  localparam int unsigned LEAD_W = $clog2(WEIGHT_W);
+  localparam int unsigned PRODUCT_W = NUMER_W + LMS_RECIP_W + 1;
+  localparam int unsigned RECIP_SHIFT = 12;  // 1/D is T_r 2^-(12+L)
+  localparam int unsigned SHIFTED_W = PRODUCT_W - RECIP_SHIFT;
+  localparam int unsigned NF = span_shift(LMS_OFFSET_SPAN, ERRORS);  // sums averaged over 2^NF
+  localparam int unsigned OFFSET_DELAY = NF == 0 ? 3 : 5;  // cycles from i_zc to the offset load
+  localparam int unsigned SUM_N_W = NUMER_W + NF;  // A_N, signed
+  localparam int unsigned SUM_D_W = WEIGHT_W + NF;  // A_D, unsigned
+  localparam int unsigned SUM_LEAD_W = $clog2(SUM_D_W);
+  localparam int unsigned SUM_PRODUCT_W = SUM_N_W + LMS_RECIP_W + 1;
+  localparam int unsigned SUM_SHIFTED_W = SUM_PRODUCT_W - RECIP_SHIFT;
+
+  function automatic logic [LMS_RADIUS_W-1:0] sat_radius(input logic signed [RADIAL_W-1:0] value);
+    if (value > RADIAL_W'(2 ** (LMS_RADIUS_W - 1) - 1))
+      return LMS_RADIUS_W'(2 ** (LMS_RADIUS_W - 1) - 1);
+    if (value < -$signed(RADIAL_W'(2 ** (LMS_RADIUS_W - 1))))
+      return LMS_RADIUS_W'(2 ** (LMS_RADIUS_W - 1));
+    return value[LMS_RADIUS_W-1:0];
+  endfunction
+
+  function automatic logic [LMS_OFFSET_W-1:0] sat_offset(input logic signed [SHIFTED_W-1:0] value);
+    if (value > SHIFTED_W'(2 ** (LMS_OFFSET_W - 1) - 1))
+      return LMS_OFFSET_W'(2 ** (LMS_OFFSET_W - 1) - 1);
+    if (value < -$signed(SHIFTED_W'(2 ** (LMS_OFFSET_W - 1))))
+      return LMS_OFFSET_W'(2 ** (LMS_OFFSET_W - 1));
+    return value[LMS_OFFSET_W-1:0];
+  endfunction
+
+  function automatic logic [LMS_OFFSET_W-1:0] sat_sum_offset(
+      input logic signed [SUM_SHIFTED_W-1:0] value);
+    if (value > SUM_SHIFTED_W'(2 ** (LMS_OFFSET_W - 1) - 1))
+      return LMS_OFFSET_W'(2 ** (LMS_OFFSET_W - 1) - 1);
+    if (value < -$signed(SUM_SHIFTED_W'(2 ** (LMS_OFFSET_W - 1))))
+      return LMS_OFFSET_W'(2 ** (LMS_OFFSET_W - 1));
+    return value[LMS_OFFSET_W-1:0];
+  endfunction
+
+  // (Pn C + 2^11) >> 12
+  function automatic logic [SCALED_W-1:0] scale_ring(input logic [BLOCK_POWER_W-1:0] power,
+                                                     input logic [LMS_RING_C_W-1:0] constant);
+    logic [SCALED_W+11:0] product;
+    product = (SCALED_W + 12)'(power) * (SCALED_W + 12)'(constant) + (SCALED_W + 12)'(2 ** 11);
+    return SCALED_W'(product >> 12);
+  endfunction
+
+  // SQUARES
+  logic [ERRORS-1:0][  SQUARE_W-1:0] square_r;
+  logic [ERRORS-1:0][LMS_WORD_W-1:0] word_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < ERRORS; i++) begin
+      logic signed [SQUARE_W:0] wide_a;
+      logic signed [SQUARE_W:0] wide_b;
+      wide_a = (SQUARE_W + 1)'($signed(i_z_i[i]));
+      wide_b = (SQUARE_W + 1)'($signed(i_z_q[i]));
+      square_r[i] <= SQUARE_W'(wide_a * wide_a + wide_b * wide_b);
+      word_r[i] <= square_word(
+          wide_a * wide_a + wide_b * wide_b + (SQUARE_W + 1)'(2 ** (LMS_WORD_SHIFT - 1))
+      );
+    end
+  end
+
+  // WEIGHT
+  logic [  ERRORS-1:0][  SQUARE_W-1:0] square_d_r;
+  logic [  ERRORS-1:0][LMS_WORD_W-1:0] word_d_r;
+  logic [WEIGHT_W-1:0]                 weight_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [WEIGHT_W-1:0] weight;
+    weight = '0;
+    for (int i = 0; i < ERRORS; i++) begin
+      weight = weight + WEIGHT_W'(word_r[i]);
+    end
+    weight_r   <= weight;
+    square_d_r <= square_r;
+    word_d_r   <= word_r;
+  end
+
+  // SCALED RINGS
+  // Rings, midpoints, floor and common term are formed for both orders from
+  // Pn a cycle ahead, because the order is known only on i_zc.
+  logic [ ERRORS-1:0][  SQUARE_W-1:0]               square_c_r;
+  logic [ ERRORS-1:0][LMS_WORD_W-1:0]               word_c_r;
+  logic [        1:0][ LMS_RINGS-1:0][SCALED_W-1:0] ring_r;
+  logic [        1:0][ LMS_RINGS-2:0][SCALED_W-1:0] mid_r;
+  logic [FLOOR_W-1:0]                               floor_r;
+  logic [        1:0][  COMMON_W-1:0]               common_r;
+
+  always_ff @(posedge i_clk) begin
+    square_c_r <= square_d_r;
+    word_c_r   <= word_d_r;
+    for (int order = 0; order < 2; order++) begin
+      logic signed [COMMON_W-1:0] common;
+      for (int k = 0; k < LMS_RINGS; k++) begin
+        ring_r[order][k] <= scale_ring(i_power, LMS_RING_C[order][k]);
+      end
+      for (int k = 0; k < LMS_RINGS - 1; k++) begin
+        mid_r[order][k] <= scale_ring(i_power, LMS_MID_C[order][k]);
+      end
+      common = COMMON_W'($signed(((BLOCK_POWER_W + 2)'(order != 0 ? ES_QAM64 : ES_QAM16)
+          << LMS_UNIT_SHIFT) - (BLOCK_POWER_W + 2)'(i_power)) >>> COMMON_SHIFT);
+      common_r[order] <= common;
+    end
+    floor_r <= FLOOR_W'(((BLOCK_POWER_W + 13)'(i_power) * (BLOCK_POWER_W + 13)'(LMS_FLOOR_C)
+        + (BLOCK_POWER_W + 13)'(2 ** 18)) >> 19);
+  end
+
+  // RING ERRORS
+  // Every ring is tried in parallel: its difference, its floor and ceiling
+  // tests and its sum with c - phi, so that the ring choice is a final select.
+  // The ceiling acts only for a block power near full scale.
+  logic [LMS_OFFSET_W-1:0]                 offset_r;
+  logic [      ERRORS-1:0][ LMS_RHO_W-1:0] rho_r;
+  logic [      ERRORS-1:0][LMS_WORD_W-1:0] word_e_r;
+
+  always_ff @(posedge i_clk) begin
+    logic signed [RADIAL_W-1:0] common;
+    logic signed [RADIAL_W-1:0] offset;
+    logic signed [RADIAL_W-1:0] floor_radial;
+    logic signed [RADIAL_W-1:0] ceiling_radial;
+    logic signed [  DIFF_W-1:0] floor_level;
+    common = RADIAL_W'($signed(common_r[i_qam64])) <<< LMS_RING_SHIFT;
+    offset = RADIAL_W'($signed(offset_r)) <<< LMS_RING_SHIFT;
+    floor_level = -(DIFF_W'(floor_r) <<< LMS_RING_SHIFT);
+    floor_radial = common - offset - (RADIAL_W'(floor_r) <<< LMS_RING_SHIFT);
+    ceiling_radial = common - offset + (RADIAL_W'(RHO_MAX) <<< LMS_RING_SHIFT);
+    for (int i = 0; i < ERRORS; i++) begin
+      logic [3:0] ring;
+      logic [LMS_RINGS-1:0] floored;
+      logic [LMS_RINGS-1:0] ceiling;
+      logic [LMS_RINGS-1:0][LMS_RHO_W-1:0] rho;
+      logic [LMS_RINGS-1:0][LMS_RADIUS_W-1:0] radius;
+      ring = '0;
+      for (int k = 0; k < LMS_RINGS - 1; k++) begin
+        if ((i_qam64 || k < LMS_MIDS_16) && SCALED_W'(square_c_r[i]) >= mid_r[i_qam64][k]) begin
+          ring = 4'(k + 1);
+        end
+      end
+      for (int k = 0; k < LMS_RINGS; k++) begin
+        logic signed [  DIFF_W-1:0] difference;
+        logic signed [RADIAL_W-1:0] radial;
+        difference = DIFF_W'(ring_r[i_qam64][k]) + DIFF_W'(2 ** (LMS_RING_SHIFT - 1))
+            - DIFF_W'(square_c_r[i]);
+        radial = RADIAL_W'(ring_r[i_qam64][k]) + RADIAL_W'(2 ** (LMS_RING_SHIFT - 1))
+            - RADIAL_W'(square_c_r[i]) + common - offset;
+        floored[k] = difference < floor_level;
+        ceiling[k] = difference > $signed(DIFF_W'(CEILING_LEVEL));
+        rho[k] = LMS_RHO_W'(difference >>> LMS_RING_SHIFT);
+        radius[k] = sat_radius(radial >>> LMS_RING_SHIFT);
+      end
+      if (floored[ring]) begin
+        rho_r[i]    <= LMS_RHO_W'(-$signed(LMS_RHO_W'(floor_r)));
+        o_radius[i] <= sat_radius(floor_radial >>> LMS_RING_SHIFT);
+      end else if (ceiling[ring]) begin
+        rho_r[i]    <= LMS_RHO_W'(RHO_MAX);
+        o_radius[i] <= sat_radius(ceiling_radial >>> LMS_RING_SHIFT);
+      end else begin
+        rho_r[i]    <= rho[ring];
+        o_radius[i] <= radius[ring];
+      end
+    end
+    word_e_r <= word_c_r;
+  end
+
+  // OFFSET NUMERATOR
+  // The weighted sum is one carry-save tree of the partial products, so that
+  // it is registered one cycle after its block is on i_zc.
+  logic [NUMER_W-1:0] numer_r;
+
+  always_ff @(posedge i_clk) begin
+    logic signed [NUMER_W-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < ERRORS; i++) begin
+      sum = sum + NUMER_W'($signed(rho_r[i])) * NUMER_W'(word_e_r[i]);
+    end
+    numer_r <= sum;
+  end
+
+  // OFFSET VALID
+  logic [OFFSET_DELAY-1:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[OFFSET_DELAY-2:0], i_valid};
+    end
+  end
+
+  if (NF == 0) begin : g_block
+
+    // LEADING ONE
+    logic [        LEAD_W-1:0] lead_r;
+    logic [LMS_RECIP_BITS-1:0] index_r;
+    logic                      empty_r;
+
+    always_ff @(posedge i_clk) begin
+      logic [LEAD_W-1:0] lead;
+      logic [WEIGHT_W+LMS_RECIP_BITS-1:0] scaled;
+      lead = '0;
+      for (int b = 1; b < WEIGHT_W; b++) begin
+        if (weight_r[b]) lead = LEAD_W'(b);
+      end
+      scaled = (WEIGHT_W + LMS_RECIP_BITS)'(weight_r) << LMS_RECIP_BITS;
+      lead_r  <= lead;
+      index_r <= LMS_RECIP_BITS'(scaled >> lead);
+      empty_r <= weight_r == '0;
+    end
+
+    // RECIPROCAL
+    logic [LMS_RECIP_W-1:0] recip_r;
+    logic [LMS_RECIP_W-1:0] recip_d_r;
+    logic [     LEAD_W-1:0] lead_c_r;
+    logic [     LEAD_W-1:0] numer_lead_r;
+    logic                   empty_c_r;
+    logic                   numer_empty_r;
+
+    always_ff @(posedge i_clk) begin
+      recip_r       <= lms_recip(index_r);
+      lead_c_r      <= lead_r;
+      empty_c_r     <= empty_r;
+      recip_d_r     <= recip_r;
+      numer_lead_r  <= lead_c_r;
+      numer_empty_r <= empty_c_r;
+    end
+
+    // PRODUCT
+    logic [PRODUCT_W-1:0] product_r;
+    logic [   LEAD_W-1:0] product_lead_r;
+    logic                 product_empty_r;
+
+    always_ff @(posedge i_clk) begin
+      product_r       <= PRODUCT_W'($signed(numer_r)) * PRODUCT_W'(recip_d_r);
+      product_lead_r  <= numer_lead_r;
+      product_empty_r <= numer_empty_r;
+    end
+
+    // OFFSET
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_soft_rst) begin
+        offset_r <= '0;
+      end else if (valid_r[OFFSET_DELAY-1]) begin
+        logic signed [PRODUCT_W-1:0] rounded;
+        logic [5:0] shift;
+        shift   = 6'(RECIP_SHIFT) + 6'(product_lead_r);
+        rounded = $signed(product_r) + (PRODUCT_W'(1) << (shift - 6'd1));
+        offset_r <= product_empty_r ? '0 : sat_offset(SHIFTED_W'(rounded >>> shift));
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_leading_one :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+        valid_r[1] && !numer_empty_r |-> ($past(
+        weight_r, 3
+    ) >> numer_lead_r) == WEIGHT_W'(1));
+`endif
+
+  end else begin : g_averaged
+
+    // Both sums reach their accumulators before the offset load, and a reset
+    // in between clears the accumulators as well as the pending load. The
+    // weight sum is known two cycles ahead of the numerator, so its
+    // accumulator runs one cycle earlier to give the leading one a stage.
+    // (A + 2^(NF-1)) >> NF is written as (A >> NF) + A[NF-1], so each update
+    // is one carry chain.
+
+    // WEIGHT ACCUMULATOR
+    logic [WEIGHT_W-1:0] weight_c_r;
+    logic [WEIGHT_W-1:0] weight_e_r;
+    logic [ SUM_D_W-1:0] sum_d_r;
+
+    always_ff @(posedge i_clk) begin
+      weight_c_r <= weight_r;
+      weight_e_r <= weight_c_r;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_soft_rst) begin
+        sum_d_r <= '0;
+      end else if (valid_r[0]) begin
+        sum_d_r <= sum_d_r - (sum_d_r >> NF) - SUM_D_W'(sum_d_r[NF-1]) + SUM_D_W'(weight_e_r);
+      end
+    end
+
+    // NUMERATOR ACCUMULATOR
+    logic [SUM_N_W-1:0] sum_n_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_soft_rst) begin
+        sum_n_r <= '0;
+      end else if (valid_r[1]) begin
+        logic signed [SUM_N_W-1:0] share;
+        share = $signed(sum_n_r) >>> NF;
+        sum_n_r <= sum_n_r - share - SUM_N_W'(sum_n_r[NF-1]) + SUM_N_W'($signed(numer_r));
+      end
+    end
+
+    // LEADING ONE
+    logic [    SUM_LEAD_W-1:0] lead_d_r;
+    logic [LMS_RECIP_BITS-1:0] index_d_r;
+    logic                      empty_d_r;
+
+    always_ff @(posedge i_clk) begin
+      logic [SUM_LEAD_W-1:0] lead;
+      logic [SUM_D_W+LMS_RECIP_BITS-1:0] scaled;
+      lead = '0;
+      for (int b = 1; b < SUM_D_W; b++) begin
+        if (sum_d_r[b]) lead = SUM_LEAD_W'(b);
+      end
+      scaled = (SUM_D_W + LMS_RECIP_BITS)'(sum_d_r) << LMS_RECIP_BITS;
+      lead_d_r  <= lead;
+      index_d_r <= LMS_RECIP_BITS'(scaled >> lead);
+      empty_d_r <= sum_d_r == '0;
+    end
+
+    // RECIPROCAL
+    logic [LMS_RECIP_W-1:0] recip_r;
+    logic [ SUM_LEAD_W-1:0] recip_lead_r;
+    logic                   recip_empty_r;
+    logic [    SUM_N_W-1:0] numer_d_r;
+
+    always_ff @(posedge i_clk) begin
+      recip_r       <= lms_recip(index_d_r);
+      recip_lead_r  <= lead_d_r;
+      recip_empty_r <= empty_d_r;
+      numer_d_r     <= sum_n_r;
+    end
+
+    // PRODUCT
+    logic [SUM_PRODUCT_W-1:0] product_r;
+    logic [   SUM_LEAD_W-1:0] product_lead_r;
+    logic                     product_empty_r;
+
+    always_ff @(posedge i_clk) begin
+      product_r       <= SUM_PRODUCT_W'($signed(numer_d_r)) * SUM_PRODUCT_W'(recip_r);
+      product_lead_r  <= recip_lead_r;
+      product_empty_r <= recip_empty_r;
+    end
+
+    // OFFSET
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_soft_rst) begin
+        offset_r <= '0;
+      end else if (valid_r[OFFSET_DELAY-1]) begin
+        logic signed [SUM_PRODUCT_W-1:0] rounded;
+        logic [6:0] shift;
+        shift   = 7'(RECIP_SHIFT) + 7'(product_lead_r);
+        rounded = $signed(product_r) + (SUM_PRODUCT_W'(1) << (shift - 7'd1));
+        offset_r <= product_empty_r ? '0 : sat_sum_offset(SUM_SHIFTED_W'(rounded >>> shift));
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_leading_one :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst) !empty_d_r |-> ($past(
+        sum_d_r
+    ) >> lead_d_r) == SUM_D_W'(1));
+
+    a_weight_sum_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+        sum_d_r <= ((SUM_D_W'(2 ** LMS_WORD_W - 1) * SUM_D_W'(ERRORS)) << NF)
+        + SUM_D_W'(2 ** (NF - 1) - 1));
+`endif
+
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_offset_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(offset_r));
+
+  a_radius_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst) valid_r[0] |-> !$isunknown(
+      o_radius
+  ));
+`endif
+
+endmodule
