@@ -7,8 +7,10 @@ SUITE_TIMEOUT ?= 900
 TARGETS_TIMEOUT ?= 1800
 
 # Each configuration is a comma-separated list of top-level parameters, and
-# LOW_CSPR=1 selects the low-CSPR file list.
-LINT_CONFIGS ?= LANES=14 LANES=140 LANES=14,LOW_CSPR=1 LANES=140,LOW_CSPR=1
+# LOW_CSPR=1 selects the low-CSPR file list. Both lists carry the compensator,
+# so CDC=1 only sets the parameter.
+LINT_CONFIGS ?= LANES=14 LANES=140 LANES=14,LOW_CSPR=1 LANES=140,LOW_CSPR=1 \
+	LANES=14,CDC=1 LANES=140,CDC=1 LANES=14,LOW_CSPR=1,CDC=1 LANES=140,LOW_CSPR=1,CDC=1
 LOW_CSPR_FILE_LIST ?= rtl/bqk_lowcspr.f
 SYNTH_LANES ?= 140
 PNR_LANES ?= 14
@@ -130,8 +132,11 @@ mutants: check-tools
 # lcov holds the totals against COVERAGE_MIN in percent. A failed suite, a
 # tool error or a cover point that is not hit and not listed fails the target.
 COVERAGE_MIN ?= 90
+# The compensated builds (CDC=1) are left out: the FFTs' constant products
+# make a line-coverage model that takes hours to compile, far past the
+# runner's time limit. Their suites still run in make test.
 COVERAGE_SUITES ?= $(shell awk -F'\t' '!/^[[:space:]]*\#/ && $$5 ~ /(^|,)LANES=14(,|$$)/ \
-	{ printf "%s%s", sep, $$1; sep = "," }' dv/tests/suites.tsv)
+	&& $$5 !~ /(^|,)CDC=1(,|$$)/ { printf "%s%s", sep, $$1; sep = "," }' dv/tests/suites.tsv)
 COVERAGE_BUILD = $(BUILD)/coverage
 COVERAGE_TOOLS = verilator verilator_coverage lcov
 

@@ -219,6 +219,47 @@ register notes:
      - 54
      - 55
 
+A CDC build places the dispersion compensator between the NCO (or the
+decimator) and the FFE. Its latency is ``cdc_latency`` of ``bqk_cdc_pkg``:
+two FFTs of ``3·ceil(log2(CDC_N)/2) - 2`` cycles each, 3 cycles of
+coefficient product and one register each for the window and the output.
+That is 25 cycles at 140 lanes (``CDC_N = 256``) and 19 at 14 lanes
+(``CDC_N = 64``). The window only
+reaches into earlier blocks, so the compensator adds no centring delay, and
+its output delay of ``CDC_DELAY`` samples is part of the stream, not of the
+block latency. The apply tag passes through it at the same latency, so
+``T_TAG`` and ``APPLY_BUSY`` grow by the same amount:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ADC port to ``o_tdata``, 140 lanes
+     - ADC port to ``o_tdata``, 14 lanes
+     - ``T_TAG``, 140 lanes
+     - ``T_TAG``, 14 lanes
+     - ``APPLY_BUSY``, 140 lanes
+     - ``APPLY_BUSY``, 14 lanes
+   * - 2-sps with CDC
+     - 72
+     - 68
+     - 68
+     - 64
+     - 69
+     - 65
+   * - low-CSPR with CDC
+     - 82
+     - 77
+     - 78
+     - 73
+     - 79
+     - 74
+
+The 64-cycle latency limit belongs to the 2-sps build without the
+compensator, which keeps its figures above. The CDC figures are sums of the
+unit latencies. At 14 lanes the suites ``cdc_14`` and ``cdc_lowcspr_14`` of
+``make test`` measured 68 and 77 cycles, the same on both coefficient banks.
+
 Gray mapping
 ------------
 

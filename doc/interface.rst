@@ -28,10 +28,31 @@ Parameters
      - 0 or 1
      - 0 is the 2-sample-per-symbol build, 1 the low-CSPR build with the 2x
        upsampler
+   * - ``CDC``
+     - 0 (default) or 1
+     - 1 adds the dispersion compensator ahead of the FFE, in either build
 
 Derived values are ``SYMBOLS = LANES/2``, ``RLANES = LANES`` (2-sps) or
 ``2·LANES`` (low-CSPR), ``ERR_SYMBOLS = LANES/14`` and
-``TDATA_W = 8·ceil(SYMBOLS·30/8)``.
+``TDATA_W = 8·ceil(SYMBOLS·30/8)``. The CDC builds add
+``CDC_N = 2^ceil(log2(LANES + 48))`` and
+``CDC_DELAY = 2·floor((CDC_N - LANES)/4)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``LANES``
+     - ``CDC_N``
+     - ``CDC_DELAY``
+   * - 14
+     - 64
+     - 24
+   * - 140
+     - 256
+     - 58
+
+A build with ``CDC = 0`` has exactly the ports, registers, latency and
+output bits of the build without the option.
 
 Ports
 -----
@@ -258,6 +279,10 @@ Resets
    * - LMS engine (mode, gradients in flight, guard hold-off)
      - radius-directed, empty
      - radius-directed, empty
+   * - LMS running means of ``|z|^2`` and ``|z|^4`` (``LMS_Z2``,
+       ``LMS_Z4``)
+     - cleared, loaded again from the first valid block
+     - cleared, loaded again from the first valid block
    * - LMS hold after a soft reset
      - none, ``i_rst_n`` also clears a hold that a soft reset in the same
        cycle would start
@@ -269,6 +294,10 @@ Resets
        writes and bank swaps as usual
    * - tap snapshot
      - cleared
+     - kept
+   * - both coefficient banks of the compensator, ``CDC_CTRL`` and the bank
+       in use (``CDC = 1``)
+     - every bin ``1 + 0j`` (I = 0x400, Q = 0), bank 0
      - kept
    * - output buffer
      - empty, ``o_tvalid`` low in the same cycle
@@ -375,6 +404,24 @@ When requests meet on one register or resource the outcome is:
      - stored as 2047
    * - ``TAP_WDATA`` written with ``TAP_INDEX.INDEX`` above 25
      - refused with ``o_pslverr``, no tap changes
+   * - ``LMS_K16`` or ``LMS_K64`` written with ``ENTER`` above ``EXIT``
+     - stored as written
+   * - ``CDC_DATA`` write to the bank in use (``CDC_INDEX.BANK`` equal to
+       ``STATUS.CDC_BANK``), or any ``CDC_DATA`` write while ``APPLY_BUSY``
+       is set
+     - refused with ``o_pslverr``, no coefficient changes and
+       ``CDC_INDEX.INDEX`` does not increment
+   * - ``CDC_DATA`` read, also of the bank in use or while ``APPLY_BUSY`` is
+       set
+     - completes without an error and ``CDC_INDEX.INDEX`` increments
+   * - ``CDC_DATA`` access with ``CDC_INDEX.INDEX`` at ``CDC_N - 1``
+     - ``INDEX`` wraps to 0 and ``BANK`` is unchanged
+   * - ``CDC_INDEX.INDEX`` written with a bit set at or above
+       ``log2(CDC_N)``
+     - those bits are stored as 0
+   * - ``CDC_CTRL``, ``CDC_INDEX`` or ``CDC_DATA`` accessed in a build with
+       ``CDC = 0``
+     - unmapped, ends with ``o_pslverr`` and read data zero
 
 Register map
 ------------
@@ -401,7 +448,7 @@ reserved.
      - ``BUILD``
      - RO
      - build
-     - [15:0] ``LANES``, [16] ``LOW_CSPR``
+     - [15:0] ``LANES``, [16] ``LOW_CSPR``, [17] ``CDC``
    * - 0x008
      - ``CTRL``
      - RW
@@ -417,18 +464,22 @@ reserved.
      - RO
      - 0
      - [0] ``APPLY_BUSY``, [1] ``SNAP_BUSY``, [2] ``DD_MODE``,
-       [3] ``SOFT_RST``, [4] ``ACTIVE_BANK``
+       [3] ``SOFT_RST``, [4] ``ACTIVE_BANK``, [5] ``CDC_BANK``, the
+       coefficient bank in use (0 when ``CDC = 0``)
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
      - 0
      - [0] ``LOST_VALID``, [1] ``DROP``, [2] ``SLIP``, [3] ``SNAP_DONE``,
-       [4] ``TAP_SAT``, [5] ``MODE_CHANGE``, [6] ``APPLY_IGNORED``
+       [4] ``TAP_SAT``, [5] ``MODE_CHANGE``, [6] ``APPLY_IGNORED``,
+       [7] ``CDC_SAT``, set when an H product of a valid block saturated
+       (never set when ``CDC = 0``)
    * - 0x018
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [6:0] one enable per ``IRQ_STATUS`` bit
+     - [7:0] one enable per ``IRQ_STATUS`` bit, bit 7 reads 0 when
+       ``CDC = 0``
    * - 0x100
      - ``AGC_CTRL``
      - SH
@@ -524,6 +575,27 @@ reserved.
        constellation's mean power; the LMS enters decision-directed mode
        only while the running output power is inside ``[LOW, HIGH]``, and
        returns to radius-directed mode when it falls below ``LOW``
+   * - 0x150
+     - ``LMS_K16``
+     - SH
+     - 0x01920188
+     - [9:0] ``ENTER``, [25:16] ``EXIT``, thresholds of the normalized
+       fourth moment ``K = E|z|^4/(E|z|^2)^2`` of the FFE output in 16-QAM,
+       unsigned 2.8 (0x100 is 1.0); the LMS enters decision-directed mode
+       only while the short-span ``K`` is below ``ENTER``, and returns to
+       radius-directed mode when the long-span ``K`` is above ``EXIT``
+       (spans in the LMS notes)
+   * - 0x154
+     - ``LMS_K64``
+     - SH
+     - 0x01A00196
+     - the same for 64-QAM; the thresholds of the QAM order that a block
+       was equalized with apply to its mode update
+   * - 0x160
+     - ``CDC_CTRL``
+     - SH
+     - 0
+     - [0] ``BANK_SEL``, the coefficient bank in use (``CDC = 1`` only)
    * - 0x200
      - ``TAP_INDEX``
      - RW
@@ -546,6 +618,19 @@ reserved.
      - 0
      - snapshot entry ``SNAP_INDEX`` in the ``TAP_WDATA`` format, zero when
        ``SNAP_INDEX`` is above 25
+   * - 0x230
+     - ``CDC_INDEX``
+     - RW
+     - 0
+     - [7:0] ``INDEX``, the bin (0 to ``CDC_N - 1``), [8] ``BANK``, the bank
+       that ``CDC_DATA`` reads and writes (``CDC = 1`` only)
+   * - 0x234
+     - ``CDC_DATA``
+     - RW
+     - 0x400
+     - [11:0] I, [27:16] Q of coefficient ``INDEX`` of bank ``BANK``, signed
+       2.10 (0x400 is 1.0); a write loads it, a read returns it, and every
+       accepted access then increments ``INDEX`` (``CDC = 1`` only)
    * - 0x300
      - ``CLIP_COUNT``
      - RO
@@ -601,6 +686,18 @@ reserved.
      - RO
      - 0
      - [11:0] phase tracker angle, fraction of a turn
+   * - 0x394
+     - ``LMS_Z2``
+     - RO
+     - 0
+     - [23:0] long-span running mean of ``|z|^2`` of the FFE output
+       (format in the LMS notes)
+   * - 0x398
+     - ``LMS_Z4``
+     - RO
+     - 0
+     - [31:0] long-span running mean of ``|z|^4`` of the FFE output
+       (format in the LMS notes)
 
 Counters count only events of accepted, valid blocks, saturate at
 ``2^32 - 1``, and are cleared together by ``CMD.CLEAR_COUNTERS``. The
@@ -653,3 +750,74 @@ build. The differences seen at the ports and registers are:
 
 The loop gains of ``AGC_CTRL`` and ``CARRIER_CTRL`` are normalized per
 sample and are the same in both builds.
+
+Dispersion compensator builds
+-----------------------------
+
+A build with ``CDC = 1`` places an overlap-save dispersion compensator
+between the baseband field at ``LANES`` lanes (the NCO output, or the
+decimator output in the low-CSPR build) and the FFE. The FFE and the LMS
+engine both take the compensated field, so the LMS normalization is measured
+after the compensator. Ports and the rest of the register map are those of
+the build without it.
+
+For each block the compensator forms a window of ``CDC_N`` samples, the last
+``CDC_N - LANES`` baseband samples before the block followed by the
+``LANES`` samples of the block, oldest first. It takes the forward FFT of the
+window, multiplies bin ``k`` by the coefficient ``H[k]`` of the bank in use,
+takes the inverse FFT and keeps window samples ``CDC_N - LANES - CDC_DELAY``
+to ``CDC_N - 1 - CDC_DELAY`` as the output block. Bin ``k`` is at the
+frequency ``k·fs/CDC_N`` in the baseband frame of the compensator input,
+where ``fs`` is the rate of the baseband field (2 samples per symbol), and
+bins ``CDC_N/2`` to ``CDC_N - 1`` hold the negative frequencies
+``(k - CDC_N)·fs/CDC_N``.
+
+When ``H`` is the ``CDC_N``-point DFT of an impulse response ``h[m]``,
+``H[k] = sum h[m]·exp(-j2πkm/CDC_N)`` with ``m`` taken modulo ``CDC_N``, and
+``h`` is zero outside ``-CDC_DELAY <= m <= CDC_N - LANES - CDC_DELAY``, the
+output is exactly
+
+``y[n] = sum h[m]·x[n - CDC_DELAY - m]``
+
+apart from the rounding of the FFTs. The span is -24 to 26 samples at 14
+lanes and -58 to 58 samples at 140 lanes. A response that reaches further
+wraps around the window. The reset bank (every bin ``1 + 0j``) gives
+``y[n] = x[n - CDC_DELAY]``, and every bank delays the stream by the same
+``CDC_DELAY`` samples, so a bank swap neither repeats nor skips a sample.
+
+An output block is valid only when the block itself and every earlier block
+that its window reaches into, ``ceil((CDC_N - LANES)/LANES)`` blocks (4 at
+14 lanes, 1 at 140 lanes), were valid at the compensator input with no reset
+in between. Other blocks are dropped inside the pipeline as described under
+ADC input.
+
+A product with ``H`` that exceeds the range of the inverse FFT input
+saturates. ``IRQ_STATUS.CDC_SAT`` is set at the edge after the compensator
+delivers a valid block in which any product saturated. The widths are given
+in the compensator notes.
+
+Coefficient bank access
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The compensator has two banks of ``CDC_N`` complex coefficients.
+``CDC_CTRL.BANK_SEL`` chooses the bank in use, which ``STATUS.CDC_BANK``
+shows. Like ``FFE_CTRL.BANK_SEL`` it takes effect at the tagged block of an
+APPLY. The tagged block and every later block are computed with the new
+bank, and every earlier block with the old one. An APPLY that changes both
+``FFE_CTRL`` and ``CDC_CTRL`` swaps both on the same block.
+
+Firmware loads the bank not in use: it writes ``CDC_INDEX`` with the first
+bin and the bank, then writes ``CDC_DATA`` once per bin. Each accepted
+``CDC_DATA`` write or read increments ``INDEX``, wrapping from
+``CDC_N - 1`` to 0, so ``CDC_N`` writes load a whole bank and ``CDC_N``
+reads return it in bin order. Reads of either bank are allowed at any time.
+A write merges its strobed bytes into the coefficient it replaces. Neither
+access takes a wait state.
+
+A soft reset clears the history valid bits of the compensator and keeps both
+banks, ``CDC_CTRL``, ``CDC_INDEX`` and the bank in use. An APPLY during a
+soft reset swaps the bank as usual.
+
+The latency from the ADC port to ``o_tdata`` and the time ``APPLY_BUSY``
+stays set are longer by the compensator. Both figures for each CDC build are
+in the design notes, section Latency.

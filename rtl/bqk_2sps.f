@@ -1,4 +1,6 @@
 rtl/bqk_pkg.sv
+rtl/bqk_lms_pkg.sv
+rtl/bqk_cdc_pkg.sv
 rtl/bqk_ram_1r1w.sv
 rtl/bqk_rf_macro_model.sv
 rtl/bqk_regs_counters.sv
@@ -21,10 +23,13 @@ rtl/bqk_ffe_symbol.sv
 rtl/bqk_ffe.sv
 rtl/bqk_cpr_sin_table.sv
 rtl/bqk_cpr.sv
+rtl/bqk_lms_rings.sv
 rtl/bqk_lms_error.sv
 rtl/bqk_lms_gradient.sv
 rtl/bqk_lms_power.sv
 rtl/bqk_lms_block_power.sv
+rtl/bqk_lms_moments.sv
+rtl/bqk_lms_mode.sv
 rtl/bqk_lms_guard.sv
 rtl/bqk_lms.sv
 rtl/bqk_mse_log_table.sv
@@ -34,4 +39,12 @@ rtl/bqk_demap_region_table.sv
 rtl/bqk_demap.sv
 rtl/bqk_out_fifo.sv
 rtl/bqk_out.sv
+rtl/bqk_fft_product.sv
+rtl/bqk_fft_twiddle.sv
+rtl/bqk_fft_butterfly.sv
+rtl/bqk_fft_stage.sv
+rtl/bqk_fft.sv
+rtl/bqk_cdc_product.sv
+rtl/bqk_cdc_bank.sv
+rtl/bqk_cdc.sv
 rtl/bqk_top.sv

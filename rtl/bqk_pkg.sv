@@ -43,6 +43,9 @@ package bqk_pkg;
   localparam int unsigned ES_QAM64 = 42;
   localparam int unsigned BLOCK_POWER_W = 24;  // mean |z|^2 of an FFE block, unsigned, LSB 2^-14
   localparam int unsigned D_LMS = 17;  // LMS loop delay in blocks
+  localparam int unsigned K_THRESH_W = 10;  // threshold of K, unsigned 2.8
+  localparam int unsigned LMS_Z2_W = 24;  // running mean of |z|^2, see LMS notes
+  localparam int unsigned LMS_Z4_W = 32;  // running mean of |z|^4, see LMS notes
 
   // APB
   localparam int unsigned APB_ADDR_W = 12;
@@ -54,7 +57,7 @@ package bqk_pkg;
   localparam int unsigned TUSER_SLIP = 1;
 
   // INTERRUPT SOURCES
-  localparam int unsigned IRQ_W = 7;
+  localparam int unsigned IRQ_W = 8;
   localparam int unsigned IRQ_LOST_VALID = 0;
   localparam int unsigned IRQ_DROP = 1;
   localparam int unsigned IRQ_SLIP = 2;
@@ -62,6 +65,7 @@ package bqk_pkg;
   localparam int unsigned IRQ_TAP_SAT = 4;
   localparam int unsigned IRQ_MODE_CHANGE = 5;
   localparam int unsigned IRQ_APPLY_IGNORED = 6;
+  localparam int unsigned IRQ_CDC_SAT = 7;  // CDC builds only
 
   // DERIVED SIZES
   function automatic int unsigned symbols(input int unsigned lanes);
@@ -125,17 +129,21 @@ package bqk_pkg;
   typedef struct packed {logic bank_sel;} ffe_cfg_t;
 
   typedef struct packed {
-    logic [4:0]           step_k;
-    logic [4:0]           leak_shift;
-    logic                 freeze;
-    logic [1:0]           force_mode;
-    logic                 guard_en;
-    logic [MSE_W-1:0]     mse_enter;
-    logic [MSE_W-1:0]     mse_exit;
-    logic [WINDOW_W-1:0]  power_high;
-    logic [WINDOW_W-1:0]  power_low;
-    logic [7:0]           guard_thresh;
-    logic [HOLDOFF_W-1:0] guard_holdoff;
+    logic [4:0]            step_k;
+    logic [4:0]            leak_shift;
+    logic                  freeze;
+    logic [1:0]            force_mode;
+    logic                  guard_en;
+    logic [MSE_W-1:0]      mse_enter;
+    logic [MSE_W-1:0]      mse_exit;
+    logic [WINDOW_W-1:0]   power_high;
+    logic [WINDOW_W-1:0]   power_low;
+    logic [7:0]            guard_thresh;
+    logic [HOLDOFF_W-1:0]  guard_holdoff;
+    logic [K_THRESH_W-1:0] k16_enter;
+    logic [K_THRESH_W-1:0] k16_exit;
+    logic [K_THRESH_W-1:0] k64_enter;
+    logic [K_THRESH_W-1:0] k64_exit;
   } lms_cfg_t;
 
   typedef struct packed {
@@ -150,6 +158,8 @@ package bqk_pkg;
 
   typedef struct packed {logic [3:0] avg_shift;} mse_cfg_t;
 
+  typedef struct packed {logic bank_sel;} cdc_cfg_t;
+
   typedef struct packed {
     agc_cfg_t     agc;
     log_cfg_t     log;
@@ -160,6 +170,7 @@ package bqk_pkg;
     cpr_cfg_t     cpr;
     demap_cfg_t   demap;
     mse_cfg_t     mse;
+    cdc_cfg_t     cdc;
   } cfg_t;
 
 endpackage

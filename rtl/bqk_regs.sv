@@ -1,12 +1,16 @@
 // APB4 register file with shadowed settings, apply tag, snapshot and interrupts.
 module bqk_regs
   import bqk_pkg::*;
+  import bqk_cdc_pkg::*;
 #(
     parameter int unsigned LANES    = 140,
     parameter bit          LOW_CSPR = 1'b0,
+    parameter bit          CDC      = 1'b0,
 
     localparam int unsigned CLIP_INC_W  = $clog2(LANES + 1),
-    localparam int unsigned FLOOR_INC_W = $clog2(rlanes(LANES, LOW_CSPR) + 1)
+    localparam int unsigned FLOOR_INC_W = $clog2(rlanes(LANES, LOW_CSPR) + 1),
+    localparam int unsigned CDC_N       = cdc_n(LANES, CDC_OVERLAP),
+    localparam int unsigned CDC_INDEX_W = $clog2(CDC_N)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -51,12 +55,27 @@ module bqk_regs
     input logic                   i_tap_sat,
 
     // Monitors
-    input logic [ GAIN_W-1:0] i_agc_gain,
-    input logic [FIELD_W-1:0] i_carrier_level,
-    input logic [  MSE_W-1:0] i_mse,
-    input logic [       15:0] i_snr_db,
-    input logic [PHASE_W-1:0] i_cpr_phase,
-    input logic               i_dd_mode,
+    input logic [  GAIN_W-1:0] i_agc_gain,
+    input logic [ FIELD_W-1:0] i_carrier_level,
+    input logic [   MSE_W-1:0] i_mse,
+    input logic [        15:0] i_snr_db,
+    input logic [ PHASE_W-1:0] i_cpr_phase,
+    input logic                i_dd_mode,
+    input logic [LMS_Z2_W-1:0] i_lms_z2,
+    input logic [LMS_Z4_W-1:0] i_lms_z4,
+
+    // Compensator coefficient port, idle when CDC = 0
+    output logic                   o_cdc_coef_wr,
+    output logic                   o_cdc_coef_bank,
+    output logic [CDC_INDEX_W-1:0] o_cdc_coef_index,
+    output logic [ CDC_COEF_W-1:0] o_cdc_coef_wdata_i,
+    output logic [ CDC_COEF_W-1:0] o_cdc_coef_wdata_q,
+    output logic                   o_cdc_coef_rd_bank,
+    output logic [CDC_INDEX_W-1:0] o_cdc_coef_rd_index,
+    input  logic [ CDC_COEF_W-1:0] i_cdc_coef_rdata_i,
+    input  logic [ CDC_COEF_W-1:0] i_cdc_coef_rdata_q,
+    input  logic                   i_cdc_active_bank,
+    input  logic                   i_cdc_sat,
 
     output logic o_irq
 );
@@ -76,6 +95,8 @@ module bqk_regs
   localparam word_addr_t ADDR_TAP_WDATA = word_addr_t'(12'h204 >> 2);
   localparam word_addr_t ADDR_SNAP_INDEX = word_addr_t'(12'h210 >> 2);
   localparam word_addr_t ADDR_SNAP_DATA = word_addr_t'(12'h214 >> 2);
+  localparam word_addr_t ADDR_CDC_INDEX = word_addr_t'(12'h230 >> 2);
+  localparam word_addr_t ADDR_CDC_DATA = word_addr_t'(12'h234 >> 2);
   localparam word_addr_t ADDR_CLIP_COUNT = word_addr_t'(12'h300 >> 2);
   localparam word_addr_t ADDR_FLOOR_COUNT = word_addr_t'(12'h304 >> 2);
   localparam word_addr_t ADDR_LOST_VALID_COUNT = word_addr_t'(12'h308 >> 2);
@@ -87,6 +108,8 @@ module bqk_regs
   localparam word_addr_t ADDR_MSE = word_addr_t'(12'h388 >> 2);
   localparam word_addr_t ADDR_SNR_DB = word_addr_t'(12'h38C >> 2);
   localparam word_addr_t ADDR_CPR_PHASE = word_addr_t'(12'h390 >> 2);
+  localparam word_addr_t ADDR_LMS_Z2 = word_addr_t'(12'h394 >> 2);
+  localparam word_addr_t ADDR_LMS_Z4 = word_addr_t'(12'h398 >> 2);
 
   // Field positions
   localparam int unsigned CMD_APPLY = 0;
@@ -94,59 +117,72 @@ module bqk_regs
   localparam int unsigned CMD_CLEAR_COUNTERS = 2;
   localparam int unsigned TAP_BANK_BIT = 8;
   localparam int unsigned SNAP_ENTRIES = FFE_TAPS + 1;
+  localparam int unsigned BUILD_LOW_CSPR_BIT = 16;
+  localparam int unsigned BUILD_CDC_BIT = 17;
+  localparam int unsigned STATUS_CDC_BANK_BIT = 5;
+  localparam int unsigned CDC_BANK_BIT = 8;
+  localparam int unsigned CDC_DATA_Q_LSB = 16;
+
+  // The compensator's interrupt source exists only in CDC builds
+  localparam logic [IRQ_W-1:0] IRQ_USED = CDC ? '1 : ~(IRQ_W'(1) << IRQ_CDC_SAT);
 
   // STATE
-  logic pready_r;
-  logic soft_rst_r;
-  cfg_t pending;
-  logic apply_r;
-  logic apply_busy_r;
-  logic snap_busy_r;
-  logic [IRQ_W-1:0] irq_status_r;
-  logic [IRQ_W-1:0] irq_status_nxt;
-  logic [IRQ_W-1:0] irq_enable_r;
-  logic [IRQ_W-1:0] irq_enable_nxt;
-  logic irq_r;
-  logic [TAP_INDEX_W-1:0] tap_index_r;
-  logic tap_bank_r;
-  logic [APB_DATA_W-1:0] tap_wdata_r;
-  logic tap_wr_r;
-  logic [TAP_INDEX_W-1:0] snap_index_r;
+  cfg_t                         pending;
+
+  logic                         pready_r;
+  logic                         soft_rst_r;
+  logic                         apply_r;
+  logic                         apply_busy_r;
+  logic                         snap_busy_r;
+  logic       [      IRQ_W-1:0] irq_status_r;
+  logic       [      IRQ_W-1:0] irq_status_nxt;
+  logic       [      IRQ_W-1:0] irq_enable_r;
+  logic       [      IRQ_W-1:0] irq_enable_nxt;
+  logic                         irq_r;
+  logic       [TAP_INDEX_W-1:0] tap_index_r;
+  logic                         tap_bank_r;
+  logic       [ APB_DATA_W-1:0] tap_wdata_r;
+  logic                         tap_wr_r;
+  logic       [TAP_INDEX_W-1:0] snap_index_r;
 
   // APB DECODE
-  word_addr_t word_addr;
-  logic access;
-  logic write_access;
-  logic read_access;
-  logic mapped;
-  logic read_only;
-  logic tap_refused;
-  logic error;
-  logic write_ok;
-  logic [APB_DATA_W-1:0] read_value;
+  word_addr_t                   word_addr;
+  logic                         access;
+  logic                         write_access;
+  logic                         read_access;
+  logic                         mapped;
+  logic                         read_only;
+  logic                         tap_refused;
+  logic                         error;
+  logic                         write_ok;
+  logic       [ APB_DATA_W-1:0] read_value;
 
-  logic [APB_DATA_W-1:0] image_tap_index;
-  logic [APB_DATA_W-1:0] image_status;
-  logic                  shadow_hit;
-  logic [APB_DATA_W-1:0] shadow_value;
+  logic       [ APB_DATA_W-1:0] image_tap_index;
+  logic       [ APB_DATA_W-1:0] image_status;
+  logic                         shadow_hit;
+  logic       [ APB_DATA_W-1:0] shadow_value;
+  logic       [ APB_DATA_W-1:0] image_cdc_index;
+  logic       [ APB_DATA_W-1:0] image_cdc_data;
+  logic                         cdc_refused;
+  logic                         cdc_bank_in_use;
 
-  logic cmd_write;
-  logic apply_request;
-  logic apply_accept;
-  logic apply_ignored;
-  logic snap_accept;
-  logic snap_done;
-  logic clear_counters;
-  logic tap_write;
-  logic [IRQ_W-1:0] irq_source;
-  logic [IRQ_W-1:0] irq_clear;
+  logic                         cmd_write;
+  logic                         apply_request;
+  logic                         apply_accept;
+  logic                         apply_ignored;
+  logic                         snap_accept;
+  logic                         snap_done;
+  logic                         clear_counters;
+  logic                         tap_write;
+  logic       [      IRQ_W-1:0] irq_source;
+  logic       [      IRQ_W-1:0] irq_clear;
 
-  logic [COUNT_W-1:0] clip_count;
-  logic [COUNT_W-1:0] floor_count;
-  logic [COUNT_W-1:0] lost_valid_count;
-  logic [COUNT_W-1:0] drop_count;
-  logic [COUNT_W-1:0] slip_count;
-  logic [COUNT_W-1:0] mode_change_count;
+  logic       [    COUNT_W-1:0] clip_count;
+  logic       [    COUNT_W-1:0] floor_count;
+  logic       [    COUNT_W-1:0] lost_valid_count;
+  logic       [    COUNT_W-1:0] drop_count;
+  logic       [    COUNT_W-1:0] slip_count;
+  logic       [    COUNT_W-1:0] mode_change_count;
 
   assign o_pready = pready_r && i_rst_n;
   assign access = i_psel && i_penable && o_pready;
@@ -162,8 +198,10 @@ module bqk_regs
       ADDR_CLIP_COUNT, ADDR_FLOOR_COUNT, ADDR_LOST_VALID_COUNT: read_only = 1'b1;
       ADDR_DROP_COUNT, ADDR_SLIP_COUNT, ADDR_MODE_CHANGE_COUNT: read_only = 1'b1;
       ADDR_AGC_GAIN, ADDR_CARRIER_EST, ADDR_MSE, ADDR_SNR_DB, ADDR_CPR_PHASE: read_only = 1'b1;
+      ADDR_LMS_Z2, ADDR_LMS_Z4: read_only = 1'b1;
       ADDR_CTRL, ADDR_CMD, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE: read_only = 1'b0;
       ADDR_TAP_INDEX, ADDR_TAP_WDATA, ADDR_SNAP_INDEX: read_only = 1'b0;
+      ADDR_CDC_INDEX, ADDR_CDC_DATA: mapped = CDC;
       default: mapped = shadow_hit;
     endcase
   end
@@ -173,7 +211,8 @@ module bqk_regs
                        || (tap_index_r > TAP_INDEX_W'(TAP_INDEX_P));
 
   assign error = access && (!mapped || (i_pwrite && read_only)
-                            || (i_pwrite && (word_addr == ADDR_TAP_WDATA) && tap_refused));
+                            || (i_pwrite && (word_addr == ADDR_TAP_WDATA) && tap_refused)
+                            || (i_pwrite && (word_addr == ADDR_CDC_DATA) && cdc_refused));
   assign write_ok = write_access && !error;
 
   assign o_pslverr = error;
@@ -191,6 +230,7 @@ module bqk_regs
     image_status[2] = i_dd_mode;
     image_status[3] = soft_rst_r;
     image_status[4] = i_active_bank;
+    image_status[STATUS_CDC_BANK_BIT] = cdc_bank_in_use;
   end
 
   // READ MUX
@@ -198,7 +238,11 @@ module bqk_regs
     read_value = '0;
     unique case (word_addr)
       ADDR_ID: read_value = ID_VALUE;
-      ADDR_BUILD: read_value = {15'b0, LOW_CSPR, 16'(LANES)};
+      ADDR_BUILD: begin
+        read_value[15:0] = 16'(LANES);
+        read_value[BUILD_LOW_CSPR_BIT] = LOW_CSPR;
+        read_value[BUILD_CDC_BIT] = CDC;
+      end
       ADDR_CTRL: read_value = APB_DATA_W'(soft_rst_r);
       ADDR_STATUS: read_value = image_status;
       ADDR_IRQ_STATUS: read_value = APB_DATA_W'(irq_status_r);
@@ -221,12 +265,18 @@ module bqk_regs
       ADDR_MSE: read_value = APB_DATA_W'(i_mse);
       ADDR_SNR_DB: read_value = APB_DATA_W'(i_snr_db);
       ADDR_CPR_PHASE: read_value = APB_DATA_W'(i_cpr_phase);
+      ADDR_LMS_Z2: read_value = APB_DATA_W'(i_lms_z2);
+      ADDR_LMS_Z4: read_value = APB_DATA_W'(i_lms_z4);
+      ADDR_CDC_INDEX: read_value = image_cdc_index;
+      ADDR_CDC_DATA: read_value = image_cdc_data;
       default: read_value = shadow_value;
     endcase
   end
 
   // SHADOW AND PENDING SET
-  bqk_regs_shadow u_shadow (
+  bqk_regs_shadow #(
+      .CDC(CDC)
+  ) u_shadow (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_word_addr (word_addr),
@@ -259,6 +309,7 @@ module bqk_regs
     irq_source[IRQ_TAP_SAT] = i_tap_sat;
     irq_source[IRQ_MODE_CHANGE] = i_mode_change;
     irq_source[IRQ_APPLY_IGNORED] = apply_ignored;
+    irq_source[IRQ_CDC_SAT] = CDC && i_cdc_sat;
 
     irq_clear = '0;
     if (write_ok && (word_addr == ADDR_IRQ_STATUS) && i_pstrb[0]) begin
@@ -267,11 +318,11 @@ module bqk_regs
 
     irq_enable_nxt = irq_enable_r;
     if (write_ok && (word_addr == ADDR_IRQ_ENABLE) && i_pstrb[0]) begin
-      irq_enable_nxt = i_pwdata[IRQ_W-1:0];
+      irq_enable_nxt = i_pwdata[IRQ_W-1:0] & IRQ_USED;
     end
 
     // A source wins over a clear in the same cycle
-    irq_status_nxt = (irq_status_r & ~irq_clear) | irq_source;
+    irq_status_nxt = ((irq_status_r & ~irq_clear) | irq_source) & IRQ_USED;
   end
 
   // CONTROL REGISTERS
@@ -334,6 +385,108 @@ module bqk_regs
     end
   end
 
+  // COMPENSATOR COEFFICIENTS
+  if (CDC) begin : gen_cdc
+    logic [CDC_INDEX_W-1:0] index_r;
+    logic                   bank_r;
+    logic                   coef_wr_r;
+    logic                   coef_bank_r;
+    logic [CDC_INDEX_W-1:0] coef_index_r;
+    logic [ CDC_COEF_W-1:0] coef_i_r;
+    logic [ CDC_COEF_W-1:0] coef_q_r;
+    logic                   index_write;
+    logic                   data_access;
+    logic                   data_write;
+    // verilator lint_off UNUSEDSIGNAL
+    // Bits outside the I and Q fields are reserved
+    logic [ APB_DATA_W-1:0] data_merged;
+    // verilator lint_on UNUSEDSIGNAL
+
+    // The bank read data is registered from the index and bank of the
+    // previous cycle. Both change only at the end of an access, and APB puts
+    // a setup cycle before the next one, so the data is always current.
+    always_comb begin
+      image_cdc_index = '0;
+      image_cdc_index[CDC_INDEX_W-1:0] = index_r;
+      image_cdc_index[CDC_BANK_BIT] = bank_r;
+
+      image_cdc_data = '0;
+      image_cdc_data[CDC_COEF_W-1:0] = i_cdc_coef_rdata_i;
+      image_cdc_data[CDC_DATA_Q_LSB+:CDC_COEF_W] = i_cdc_coef_rdata_q;
+    end
+
+    // Writes only go to the bank not in use and never during an apply
+    assign cdc_refused = (bank_r == i_cdc_active_bank) || apply_busy_r;
+    assign cdc_bank_in_use = i_cdc_active_bank;
+
+    assign index_write = write_ok && (word_addr == ADDR_CDC_INDEX);
+    assign data_access = access && !error && (word_addr == ADDR_CDC_DATA);
+    assign data_write = data_access && i_pwrite;
+    assign data_merged = merge_bytes(image_cdc_data, i_pwdata, i_pstrb);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        index_r <= '0;
+        bank_r <= 1'b0;
+        coef_wr_r <= 1'b0;
+        coef_bank_r <= 1'b0;
+        coef_index_r <= '0;
+        coef_i_r <= '0;
+        coef_q_r <= '0;
+      end else begin
+        coef_wr_r <= data_write;
+
+        // Index and bank
+        if (index_write) begin
+          if (i_pstrb[0]) begin
+            index_r <= i_pwdata[CDC_INDEX_W-1:0];
+          end
+          if (i_pstrb[1]) begin
+            bank_r <= i_pwdata[CDC_BANK_BIT];
+          end
+        end else if (data_access) begin
+          index_r <= index_r + 1'b1;
+        end
+
+        // Coefficient write
+        if (data_write) begin
+          coef_bank_r <= bank_r;
+          coef_index_r <= index_r;
+          coef_i_r <= data_merged[CDC_COEF_W-1:0];
+          coef_q_r <= data_merged[CDC_DATA_Q_LSB+:CDC_COEF_W];
+        end
+      end
+    end
+
+    assign o_cdc_coef_wr = coef_wr_r;
+    assign o_cdc_coef_bank = coef_bank_r;
+    assign o_cdc_coef_index = coef_index_r;
+    assign o_cdc_coef_wdata_i = coef_i_r;
+    assign o_cdc_coef_wdata_q = coef_q_r;
+    assign o_cdc_coef_rd_bank = bank_r;
+    assign o_cdc_coef_rd_index = index_r;
+
+  end else begin : gen_no_cdc
+    // verilator lint_off UNUSEDSIGNAL
+    // The coefficient port has no compensator behind it in this build
+    logic unused_inputs;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_inputs = ^{i_cdc_coef_rdata_i, i_cdc_coef_rdata_q, i_cdc_active_bank, i_cdc_sat};
+
+    assign image_cdc_index = '0;
+    assign image_cdc_data = '0;
+    assign cdc_refused = 1'b1;
+    assign cdc_bank_in_use = 1'b0;
+    assign o_cdc_coef_wr = 1'b0;
+    assign o_cdc_coef_bank = 1'b0;
+    assign o_cdc_coef_index = '0;
+    assign o_cdc_coef_wdata_i = '0;
+    assign o_cdc_coef_wdata_q = '0;
+    assign o_cdc_coef_rd_bank = 1'b0;
+    assign o_cdc_coef_rd_index = '0;
+  end
+
   // COUNTERS
   bqk_regs_counters #(
       .CLIP_INC_W (CLIP_INC_W),
@@ -387,6 +540,9 @@ module bqk_regs
   assert property (i_psel && i_penable && !o_pready |=> $stable(i_paddr) && $stable(i_pwrite))
   else $error("bqk_regs: APB transfer changed during a wait state");
 
+  assert property (access |=> !i_penable)
+  else $error("bqk_regs: APB access not followed by an idle or setup cycle");
+
   assert property (!$isunknown(o_pready) && !$isunknown(o_pslverr) && !$isunknown(o_irq))
   else $error("bqk_regs: APB or interrupt output unknown");
 
@@ -410,6 +566,65 @@ module bqk_regs
   // Tap writes
   assert property (o_tap_wr |-> (o_tap_bank != i_active_bank) && (o_tap_index <= TAP_INDEX_W'(TAP_INDEX_P)))
   else $error("bqk_regs: tap write to the active bank or past the last index");
+
+  assert property (((irq_status_r | irq_enable_r) & ~IRQ_USED) == '0)
+  else $error("bqk_regs: interrupt bit of an absent source set");
+
+  // Coefficient port
+  if (CDC) begin : gen_cdc_checks
+    logic                 accessed;
+    logic [CDC_INDEX_W:0] address;  // bank and bin of the read port
+    logic [CDC_INDEX_W:0] written;  // bank and bin of the write port
+
+    assign accessed = gen_cdc.data_access;
+    assign address  = {o_cdc_coef_rd_bank, o_cdc_coef_rd_index};
+    assign written  = {o_cdc_coef_bank, o_cdc_coef_index};
+
+    // Last cycle's values. The checks skip the first cycle after i_rst_n,
+    // where these still hold the cycle before the reset. The condition sits
+    // in the property, because disable iff sees the values after the edge.
+    logic                   settled_r;
+    logic                   accessed_r;
+    logic                   idle_r;
+    logic                   write_r;
+    logic [  CDC_INDEX_W:0] address_r;
+    logic [  CDC_INDEX_W:0] written_r;
+    logic [CDC_INDEX_W-1:0] next_index_r;
+
+    always_ff @(posedge i_clk) begin
+      settled_r <= i_rst_n;
+      accessed_r <= accessed;
+      idle_r <= !accessed && !gen_cdc.index_write;
+      write_r <= o_cdc_coef_wr;
+      address_r <= address;
+      written_r <= written;
+      next_index_r <= o_cdc_coef_rd_index + 1'b1;
+    end
+
+    // Read data current in every access cycle
+    assert property (settled_r && accessed |-> address == address_r)
+    else $error("bqk_regs: coefficient read address changed before the access");
+
+    assert property (settled_r && accessed |-> !(write_r && (written_r == address)))
+    else $error("bqk_regs: coefficient read overlaps a write to the same bin");
+
+    // Accepted accesses step the index by one, wrapping at CDC_N
+    assert property (settled_r && accessed_r |-> o_cdc_coef_rd_index == next_index_r)
+    else $error("bqk_regs: coefficient index did not step");
+
+    assert property (settled_r && idle_r |-> address == address_r)
+    else $error("bqk_regs: coefficient index changed without an access");
+
+    // Writes reach only the bank not in use, outside an apply
+    assert property (o_cdc_coef_wr |-> (o_cdc_coef_bank != i_cdc_active_bank) && !apply_busy_r)
+    else $error("bqk_regs: coefficient write to the bank in use or during an apply");
+
+    assert property (o_cdc_coef_wr |=> !o_cdc_coef_wr)
+    else $error("bqk_regs: coefficient write longer than one cycle");
+  end else begin : gen_no_cdc_checks
+    assert property (!o_cdc_coef_wr && !cdc_bank_in_use)
+    else $error("bqk_regs: coefficient port active in a build without the compensator");
+  end
 
   // Interrupt output follows status and enable
   assert property (o_irq == |(irq_status_r & irq_enable_r))

@@ -2,6 +2,8 @@
 module bqk_regs_shadow
   import bqk_pkg::*;
 #(
+    parameter bit CDC = 1'b0,
+
     localparam int unsigned WORD_W = APB_ADDR_W - 2
 ) (
     input  logic                  i_clk,
@@ -35,6 +37,13 @@ module bqk_regs_shadow
   localparam word_addr_t ADDR_DEMAP_CTRL = word_addr_t'(12'h144 >> 2);
   localparam word_addr_t ADDR_MSE_CTRL = word_addr_t'(12'h148 >> 2);
   localparam word_addr_t ADDR_LMS_POWER_WINDOW = word_addr_t'(12'h14C >> 2);
+  localparam word_addr_t ADDR_LMS_K16 = word_addr_t'(12'h150 >> 2);
+  localparam word_addr_t ADDR_LMS_K64 = word_addr_t'(12'h154 >> 2);
+  localparam word_addr_t ADDR_CDC_CTRL = word_addr_t'(12'h160 >> 2);
+
+  // Field positions
+  localparam int unsigned K_ENTER_LSB = 0;
+  localparam int unsigned K_EXIT_LSB = 16;
 
   // Write clamps
   localparam logic [INT_W-1:0] FLOOR_MIN = INT_W'(1);
@@ -71,11 +80,16 @@ module bqk_regs_shadow
           power_high: WINDOW_W'(8'h80),
           power_low: WINDOW_W'(8'h28),
           guard_thresh: 8'h40,
-          guard_holdoff: HOLDOFF_W'(8'h20)
+          guard_holdoff: HOLDOFF_W'(8'h20),
+          k16_enter: K_THRESH_W'(10'h188),
+          k16_exit: K_THRESH_W'(10'h192),
+          k64_enter: K_THRESH_W'(10'h196),
+          k64_exit: K_THRESH_W'(10'h1A0)
       },
       cpr: '{kp_shift: 4'd4, ki_shift: 5'd10},
       demap: '{qam64: 1'b0, rotation: 2'd0},
-      mse: '{avg_shift: 4'd6}
+      mse: '{avg_shift: 4'd6},
+      cdc: '{bank_sel: 1'b0}
   };
 
   cfg_t shadow_r;
@@ -99,6 +113,9 @@ module bqk_regs_shadow
   logic [APB_DATA_W-1:0] image_cpr_ctrl;
   logic [APB_DATA_W-1:0] image_demap_ctrl;
   logic [APB_DATA_W-1:0] image_mse_ctrl;
+  logic [APB_DATA_W-1:0] image_lms_k16;
+  logic [APB_DATA_W-1:0] image_lms_k64;
+  logic [APB_DATA_W-1:0] image_cdc_ctrl;
 
   always_comb begin
     image_agc_ctrl = '0;
@@ -146,6 +163,16 @@ module bqk_regs_shadow
     image_demap_ctrl[9:8] = shadow_r.demap.rotation;
 
     image_mse_ctrl = APB_DATA_W'(shadow_r.mse.avg_shift);
+
+    image_lms_k16 = '0;
+    image_lms_k16[K_ENTER_LSB+:K_THRESH_W] = shadow_r.lms.k16_enter;
+    image_lms_k16[K_EXIT_LSB+:K_THRESH_W] = shadow_r.lms.k16_exit;
+
+    image_lms_k64 = '0;
+    image_lms_k64[K_ENTER_LSB+:K_THRESH_W] = shadow_r.lms.k64_enter;
+    image_lms_k64[K_EXIT_LSB+:K_THRESH_W] = shadow_r.lms.k64_exit;
+
+    image_cdc_ctrl = APB_DATA_W'(shadow_r.cdc.bank_sel);
   end
 
   // READ
@@ -169,6 +196,12 @@ module bqk_regs_shadow
       ADDR_CPR_CTRL: o_read_value = image_cpr_ctrl;
       ADDR_DEMAP_CTRL: o_read_value = image_demap_ctrl;
       ADDR_MSE_CTRL: o_read_value = image_mse_ctrl;
+      ADDR_LMS_K16: o_read_value = image_lms_k16;
+      ADDR_LMS_K64: o_read_value = image_lms_k64;
+      ADDR_CDC_CTRL: begin
+        o_hit = CDC;
+        o_read_value = CDC ? image_cdc_ctrl : '0;
+      end
       default: o_hit = 1'b0;
     endcase
   end
@@ -283,6 +316,19 @@ module bqk_regs_shadow
         ADDR_MSE_CTRL: begin
           shadow_nxt.mse.avg_shift = write_data[3:0];
         end
+        ADDR_LMS_K16: begin
+          shadow_nxt.lms.k16_enter = write_data[K_ENTER_LSB+:K_THRESH_W];
+          shadow_nxt.lms.k16_exit  = write_data[K_EXIT_LSB+:K_THRESH_W];
+        end
+        ADDR_LMS_K64: begin
+          shadow_nxt.lms.k64_enter = write_data[K_ENTER_LSB+:K_THRESH_W];
+          shadow_nxt.lms.k64_exit  = write_data[K_EXIT_LSB+:K_THRESH_W];
+        end
+        ADDR_CDC_CTRL: begin
+          if (CDC) begin
+            shadow_nxt.cdc.bank_sel = write_data[0];
+          end
+        end
         default: begin
         end
       endcase
@@ -330,6 +376,10 @@ module bqk_regs_shadow
 
   assert property (shadow_r.lms.guard_holdoff >= HOLDOFF_MIN)
   else $error("bqk_regs_shadow: HOLDOFF below D_LMS");
+
+  // The compensator bank select exists only in CDC builds
+  assert property (CDC || (!shadow_r.cdc.bank_sel && !o_pending.cdc.bank_sel))
+  else $error("bqk_regs_shadow: CDC_CTRL set in a build without the compensator");
 
   assert property (shadow_r.log.floor_level inside {[FLOOR_MIN : FLOOR_MAX]})
   else $error("bqk_regs_shadow: LOG_FLOOR out of range");

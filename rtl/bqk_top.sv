@@ -1,9 +1,11 @@
 // Kramers-Kronig receiver top: ADC blocks in, LLR blocks out.
 module bqk_top
   import bqk_pkg::*;
+  import bqk_cdc_pkg::*;
 #(
     parameter int unsigned LANES    = 140,
     parameter bit          LOW_CSPR = 1'b0,
+    parameter bit          CDC      = 1'b0,
 
     localparam int unsigned RLANES  = rlanes(LANES, LOW_CSPR),
     localparam int unsigned TDATA_W = tdata_w(LANES)
@@ -43,6 +45,7 @@ module bqk_top
 
   localparam int unsigned CLIP_INC_W = $clog2(LANES + 1);
   localparam int unsigned FLOOR_INC_W = $clog2(RLANES + 1);
+  localparam int unsigned CDC_INDEX_W = $clog2(cdc_n(LANES, CDC_OVERLAP));
 
   // REGISTERS
   logic                   soft_rst;
@@ -71,49 +74,76 @@ module bqk_top
   logic [           15:0] snr_db;
   logic [    PHASE_W-1:0] cpr_phase;
   logic                   dd_mode;
+  logic [   LMS_Z2_W-1:0] lms_z2;
+  logic [   LMS_Z4_W-1:0] lms_z4;
+  logic                   cdc_coef_wr;
+  logic                   cdc_coef_bank;
+  logic [CDC_INDEX_W-1:0] cdc_coef_index;
+  logic [ CDC_COEF_W-1:0] cdc_coef_wdata_i;
+  logic [ CDC_COEF_W-1:0] cdc_coef_wdata_q;
+  logic                   cdc_coef_rd_bank;
+  logic [CDC_INDEX_W-1:0] cdc_coef_rd_index;
+  logic [ CDC_COEF_W-1:0] cdc_coef_rdata_i;
+  logic [ CDC_COEF_W-1:0] cdc_coef_rdata_q;
+  logic                   cdc_active_bank;
+  logic                   cdc_sat;
 
   bqk_regs #(
       .LANES   (LANES),
-      .LOW_CSPR(LOW_CSPR)
+      .LOW_CSPR(LOW_CSPR),
+      .CDC     (CDC)
   ) u_regs (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_psel         (i_psel),
-      .i_penable      (i_penable),
-      .i_pwrite       (i_pwrite),
-      .i_paddr        (i_paddr),
-      .i_pwdata       (i_pwdata),
-      .i_pstrb        (i_pstrb),
-      .o_prdata       (o_prdata),
-      .o_pready       (o_pready),
-      .o_pslverr      (o_pslverr),
-      .o_soft_rst     (soft_rst),
-      .o_apply        (apply_tag),
-      .o_cfg          (cfg),
-      .i_apply_done   (apply_done),
-      .o_tap_wr       (tap_wr),
-      .o_tap_bank     (tap_bank),
-      .o_tap_index    (tap_index),
-      .o_tap_wdata    (tap_wdata),
-      .i_active_bank  (active_bank),
-      .o_snap_req     (snap_req),
-      .i_snap_done    (snap_done),
-      .o_snap_index   (snap_index),
-      .i_snap_data    (snap_data),
-      .i_clip_count   (clip_count),
-      .i_floor_count  (floor_count),
-      .i_lost_valid   (lost_valid),
-      .i_drop         (drop),
-      .i_slip         (slip_event),
-      .i_mode_change  (mode_change),
-      .i_tap_sat      (tap_sat),
-      .i_agc_gain     (agc_gain),
-      .i_carrier_level(carrier_level),
-      .i_mse          (mse),
-      .i_snr_db       (snr_db),
-      .i_cpr_phase    (cpr_phase),
-      .i_dd_mode      (dd_mode),
-      .o_irq          (o_irq)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_psel             (i_psel),
+      .i_penable          (i_penable),
+      .i_pwrite           (i_pwrite),
+      .i_paddr            (i_paddr),
+      .i_pwdata           (i_pwdata),
+      .i_pstrb            (i_pstrb),
+      .o_prdata           (o_prdata),
+      .o_pready           (o_pready),
+      .o_pslverr          (o_pslverr),
+      .o_soft_rst         (soft_rst),
+      .o_apply            (apply_tag),
+      .o_cfg              (cfg),
+      .i_apply_done       (apply_done),
+      .o_tap_wr           (tap_wr),
+      .o_tap_bank         (tap_bank),
+      .o_tap_index        (tap_index),
+      .o_tap_wdata        (tap_wdata),
+      .i_active_bank      (active_bank),
+      .o_snap_req         (snap_req),
+      .i_snap_done        (snap_done),
+      .o_snap_index       (snap_index),
+      .i_snap_data        (snap_data),
+      .i_clip_count       (clip_count),
+      .i_floor_count      (floor_count),
+      .i_lost_valid       (lost_valid),
+      .i_drop             (drop),
+      .i_slip             (slip_event),
+      .i_mode_change      (mode_change),
+      .i_tap_sat          (tap_sat),
+      .i_agc_gain         (agc_gain),
+      .i_carrier_level    (carrier_level),
+      .i_mse              (mse),
+      .i_snr_db           (snr_db),
+      .i_cpr_phase        (cpr_phase),
+      .i_dd_mode          (dd_mode),
+      .i_lms_z2           (lms_z2),
+      .i_lms_z4           (lms_z4),
+      .o_cdc_coef_wr      (cdc_coef_wr),
+      .o_cdc_coef_bank    (cdc_coef_bank),
+      .o_cdc_coef_index   (cdc_coef_index),
+      .o_cdc_coef_wdata_i (cdc_coef_wdata_i),
+      .o_cdc_coef_wdata_q (cdc_coef_wdata_q),
+      .o_cdc_coef_rd_bank (cdc_coef_rd_bank),
+      .o_cdc_coef_rd_index(cdc_coef_rd_index),
+      .i_cdc_coef_rdata_i (cdc_coef_rdata_i),
+      .i_cdc_coef_rdata_q (cdc_coef_rdata_q),
+      .i_cdc_active_bank  (cdc_active_bank),
+      .i_cdc_sat          (cdc_sat),
+      .o_irq              (o_irq)
   );
 
   // INGRESS AND AGC
@@ -303,6 +333,59 @@ module bqk_top
     assign eq_q     = nco_q;
   end
 
+  // DISPERSION COMPENSATOR
+  logic                          ffe_in_valid;
+  logic                          ffe_in_apply;
+  logic [LANES-1:0][FIELD_W-1:0] ffe_in_i;
+  logic [LANES-1:0][FIELD_W-1:0] ffe_in_q;
+
+  if (CDC) begin : gen_cdc
+    bqk_cdc #(
+        .LANES(LANES)
+    ) u_cdc (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_soft_rst     (soft_rst),
+        .i_valid        (eq_valid),
+        .i_apply        (eq_apply),
+        .i_i            (eq_i),
+        .i_q            (eq_q),
+        .i_bank_sel     (cfg.cdc.bank_sel),
+        .i_coef_wr      (cdc_coef_wr),
+        .i_coef_bank    (cdc_coef_bank),
+        .i_coef_index   (cdc_coef_index),
+        .i_coef_wdata_i (cdc_coef_wdata_i),
+        .i_coef_wdata_q (cdc_coef_wdata_q),
+        .i_coef_rd_bank (cdc_coef_rd_bank),
+        .i_coef_rd_index(cdc_coef_rd_index),
+        .o_coef_rdata_i (cdc_coef_rdata_i),
+        .o_coef_rdata_q (cdc_coef_rdata_q),
+        .o_active_bank  (cdc_active_bank),
+        .o_valid        (ffe_in_valid),
+        .o_apply        (ffe_in_apply),
+        .o_i            (ffe_in_i),
+        .o_q            (ffe_in_q),
+        .o_sat          (cdc_sat)
+    );
+  end else begin : gen_no_cdc
+    // verilator lint_off UNUSEDSIGNAL
+    // Nothing takes the coefficient port or the bank select in this build
+    logic unused_cdc;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_cdc = ^{cfg.cdc.bank_sel, cdc_coef_wr, cdc_coef_bank, cdc_coef_index,
+                          cdc_coef_wdata_i, cdc_coef_wdata_q, cdc_coef_rd_bank, cdc_coef_rd_index};
+
+    assign ffe_in_valid = eq_valid;
+    assign ffe_in_apply = eq_apply;
+    assign ffe_in_i = eq_i;
+    assign ffe_in_q = eq_q;
+    assign cdc_coef_rdata_i = '0;
+    assign cdc_coef_rdata_q = '0;
+    assign cdc_active_bank = 1'b0;
+    assign cdc_sat = 1'b0;
+  end
+
   // TAP BANK
   localparam int unsigned SYMBOLS = symbols(LANES);
 
@@ -326,7 +409,7 @@ module bqk_top
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_soft_rst   (soft_rst),
-      .i_apply      (eq_apply),
+      .i_apply      (ffe_in_apply),
       .i_cfg        (cfg.ffe),
       .i_tap_wr     (tap_wr),
       .i_tap_bank   (tap_bank),
@@ -370,10 +453,10 @@ module bqk_top
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_soft_rst(soft_rst),
-      .i_valid   (eq_valid),
-      .i_apply   (eq_apply),
-      .i_x_i     (eq_i),
-      .i_x_q     (eq_q),
+      .i_valid   (ffe_in_valid),
+      .i_apply   (ffe_in_apply),
+      .i_x_i     (ffe_in_i),
+      .i_x_q     (ffe_in_q),
       .i_tap_i   (tap_i),
       .i_tap_sum (tap_sum),
       .i_tap_diff(tap_diff),
@@ -443,9 +526,9 @@ module bqk_top
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_soft_rst   (soft_rst),
-      .i_x_valid    (eq_valid),
-      .i_x_i        (eq_i),
-      .i_x_q        (eq_q),
+      .i_x_valid    (ffe_in_valid),
+      .i_x_i        (ffe_in_i),
+      .i_x_q        (ffe_in_q),
       .i_z_valid    (ffe_valid),
       .i_z_p        (ffe_p),
       .i_z_i        (ffe_y_i),
@@ -474,7 +557,9 @@ module bqk_top
       .o_apply      (lms_apply),
       .o_dd_mode    (dd_mode),
       .o_mode_change(mode_change),
-      .o_slip       (slip_event)
+      .o_slip       (slip_event),
+      .o_z2_mean    (lms_z2),
+      .o_z4_mean    (lms_z4)
   );
 
   // MSE AND SNR
@@ -572,6 +657,41 @@ module bqk_top
   // Every beat is a whole block
   assert property (disable iff (!i_rst_n) o_tvalid |-> o_tlast && o_tkeep[0])
   else $error("bqk_top: partial beat");
+
+  if (CDC) begin : gen_cdc_checks
+    localparam int unsigned CDC_LATENCY = cdc_latency(LANES, CDC_OVERLAP);
+
+    // Tag through the compensator at its fixed latency
+    logic [CDC_LATENCY-1:0] tag_line_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tag_line_r <= '0;
+      end else begin
+        tag_line_r <= {tag_line_r[CDC_LATENCY-2:0], eq_apply};
+      end
+    end
+
+    assert property (disable iff (!i_rst_n) ffe_in_apply == tag_line_r[CDC_LATENCY-1])
+    else $error("bqk_top: apply tag not at the compensator latency");
+
+    // The bank in use changes only in the cycle after a tag enters. The
+    // first cycle after i_rst_n is skipped, where the last cycle's values
+    // still come from before the reset. The condition sits in the property,
+    // because disable iff sees the values after the edge.
+    logic settled_r;
+    logic bank_r;
+    logic tag_r;
+
+    always_ff @(posedge i_clk) begin
+      settled_r <= i_rst_n;
+      bank_r <= cdc_active_bank;
+      tag_r <= eq_apply;
+    end
+
+    assert property (disable iff (!i_rst_n) settled_r && (cdc_active_bank != bank_r) |-> tag_r)
+    else $error("bqk_top: compensator bank changed without an apply tag");
+  end
 `endif
 
 endmodule

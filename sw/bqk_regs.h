@@ -27,10 +27,15 @@
 #define BQK_DEMAP_CTRL           0x144u
 #define BQK_MSE_CTRL             0x148u
 #define BQK_LMS_POWER_WINDOW     0x14Cu
+#define BQK_LMS_K16              0x150u
+#define BQK_LMS_K64              0x154u
+#define BQK_CDC_CTRL             0x160u  /* CDC builds only */
 #define BQK_TAP_INDEX            0x200u
 #define BQK_TAP_WDATA            0x204u
 #define BQK_SNAP_INDEX           0x210u
 #define BQK_SNAP_DATA            0x214u
+#define BQK_CDC_INDEX            0x230u  /* CDC builds only */
+#define BQK_CDC_DATA             0x234u  /* CDC builds only */
 #define BQK_CLIP_COUNT           0x300u
 #define BQK_FLOOR_COUNT          0x304u
 #define BQK_LOST_VALID_COUNT     0x308u
@@ -42,6 +47,8 @@
 #define BQK_MSE                  0x388u
 #define BQK_SNR_DB               0x38Cu
 #define BQK_CPR_PHASE            0x390u
+#define BQK_LMS_Z2               0x394u
+#define BQK_LMS_Z4               0x398u
 
 /* Reset values */
 #define BQK_ID_VALUE             0x42514B10u
@@ -56,6 +63,9 @@
 #define BQK_CPR_CTRL_RESET       0x00000A04u
 #define BQK_MSE_CTRL_RESET       0x00000006u
 #define BQK_LMS_POWER_WINDOW_RESET 0x00008028u
+#define BQK_LMS_K16_RESET        0x01920188u
+#define BQK_LMS_K64_RESET        0x01A00196u
+#define BQK_CDC_CTRL_RESET       0x00000000u
 #define BQK_AGC_GAIN_RESET       0x00000100u
 #define BQK_MSE_RESET            0x0000FFFFu
 
@@ -70,6 +80,8 @@
 #define BQK_BUILD_LANES_MASK     0x0000FFFFu
 #define BQK_BUILD_LOW_CSPR_SHIFT 16u
 #define BQK_BUILD_LOW_CSPR_MASK  0x00010000u
+#define BQK_BUILD_CDC_SHIFT      17u
+#define BQK_BUILD_CDC_MASK       0x00020000u
 
 /* CTRL */
 #define BQK_CTRL_SOFT_RST_SHIFT  0u
@@ -94,6 +106,8 @@
 #define BQK_STATUS_SOFT_RST_MASK      0x00000008u
 #define BQK_STATUS_ACTIVE_BANK_SHIFT  4u
 #define BQK_STATUS_ACTIVE_BANK_MASK   0x00000010u
+#define BQK_STATUS_CDC_BANK_SHIFT     5u
+#define BQK_STATUS_CDC_BANK_MASK      0x00000020u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define BQK_IRQ_LOST_VALID_SHIFT      0u
@@ -110,7 +124,9 @@
 #define BQK_IRQ_MODE_CHANGE_MASK      0x00000020u
 #define BQK_IRQ_APPLY_IGNORED_SHIFT   6u
 #define BQK_IRQ_APPLY_IGNORED_MASK    0x00000040u
-#define BQK_IRQ_ALL_MASK              0x0000007Fu
+#define BQK_IRQ_CDC_SAT_SHIFT         7u  /* CDC builds only */
+#define BQK_IRQ_CDC_SAT_MASK          0x00000080u
+#define BQK_IRQ_ALL_MASK              0x000000FFu  /* bit 7 reads 0 without CDC */
 
 /* AGC_CTRL and CARRIER_CTRL share one layout */
 #define BQK_LOOP_FREEZE_SHIFT         0u
@@ -175,6 +191,18 @@
 #define BQK_LMS_POWER_WINDOW_HIGH_SHIFT 8u
 #define BQK_LMS_POWER_WINDOW_HIGH_MASK  0x0000FF00u
 
+/* LMS_K16 and LMS_K64, thresholds of K, unsigned 2.8 (0x100 is 1.0) */
+#define BQK_LMS_K_ENTER_SHIFT         0u
+#define BQK_LMS_K_ENTER_MASK          0x000003FFu
+#define BQK_LMS_K_EXIT_SHIFT          16u
+#define BQK_LMS_K_EXIT_MASK           0x03FF0000u
+
+/* LMS_Z2 and LMS_Z4, running means, formats in the LMS notes */
+#define BQK_LMS_Z2_SHIFT              0u
+#define BQK_LMS_Z2_MASK               0x00FFFFFFu
+#define BQK_LMS_Z4_SHIFT              0u
+#define BQK_LMS_Z4_MASK               0xFFFFFFFFu
+
 /* GUARD_CTRL */
 #define BQK_GUARD_CTRL_THRESH_SHIFT   0u
 #define BQK_GUARD_CTRL_THRESH_MASK    0x000000FFu
@@ -216,6 +244,24 @@
 #define BQK_TAP_Q_MASK                0xFFFF0000u
 #define BQK_TAP_P_SHIFT               0u
 #define BQK_TAP_P_MASK                0x00000001u
+
+/* CDC_CTRL */
+#define BQK_CDC_CTRL_BANK_SEL_SHIFT   0u
+#define BQK_CDC_CTRL_BANK_SEL_MASK    0x00000001u
+
+/* CDC_INDEX, INDEX from 0 to CDC_N - 1 */
+#define BQK_CDC_INDEX_INDEX_SHIFT     0u
+#define BQK_CDC_INDEX_INDEX_MASK      0x000000FFu
+#define BQK_CDC_INDEX_BANK_SHIFT      8u
+#define BQK_CDC_INDEX_BANK_MASK       0x00000100u
+
+/* CDC_DATA, signed 2.10 (0x400 is 1.0) */
+#define BQK_CDC_DATA_I_SHIFT          0u
+#define BQK_CDC_DATA_I_MASK           0x00000FFFu
+#define BQK_CDC_DATA_Q_SHIFT          16u
+#define BQK_CDC_DATA_Q_MASK           0x0FFF0000u
+#define BQK_CDC_COEF_ONE              0x400u
+#define BQK_CDC_OVERLAP               48u  /* CDC_N is the power of two at or above LANES + 48 */
 
 /* SNR_DB, signed 8.8 */
 #define BQK_SNR_DB_SHIFT              0u

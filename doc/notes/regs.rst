@@ -11,11 +11,14 @@ in ``bqk_regs_shadow`` and the counters in ``bqk_regs_counters``.
 Unit boundary
 -------------
 
-Parameters are ``LANES`` and ``LOW_CSPR``. ``D_LMS`` (the LMS loop delay in
-blocks, the lower limit of ``GUARD_CTRL.HOLDOFF``, 17) comes from
+Parameters are ``LANES``, ``LOW_CSPR`` and ``CDC``. ``D_LMS`` (the LMS loop
+delay in blocks, the lower limit of ``GUARD_CTRL.HOLDOFF``, 17) comes from
 ``bqk_pkg``. We use ``CLIP_INC_W = clog2(LANES+1)`` and
 ``FLOOR_INC_W = clog2(RLANES+1)``, which are 4 and 4 at 14 lanes and 8 and 8
-at 140 lanes in the 2-sps build.
+at 140 lanes in the 2-sps build. The coefficient port uses
+``CDC_INDEX_W = log2(CDC_N)`` (6 at 14 lanes, 8 at 140 lanes) and
+``CDC_COEF_W = 12`` from ``bqk_cdc_pkg``. It exists in every build and is
+idle, with its outputs at zero, when ``CDC = 0``.
 
 .. list-table::
    :header-rows: 1
@@ -172,6 +175,50 @@ at 140 lanes in the 2-sps build.
      - in
      - 1
      - LMS in decision-directed mode
+   * - ``i_lms_z2``
+     - in
+     - 24
+     - long-span running mean of ``|z|^2`` from the LMS engine
+   * - ``i_lms_z4``
+     - in
+     - 32
+     - long-span running mean of ``|z|^4`` from the LMS engine
+   * - ``o_cdc_coef_wr``
+     - out
+     - 1
+     - coefficient write strobe, one cycle
+   * - ``o_cdc_coef_bank``
+     - out
+     - 1
+     - bank of the coefficient write
+   * - ``o_cdc_coef_index``
+     - out
+     - ``CDC_INDEX_W``
+     - bin of the coefficient write
+   * - ``o_cdc_coef_wdata_i``, ``o_cdc_coef_wdata_q``
+     - out
+     - 12 each
+     - coefficient written, signed 2.10
+   * - ``o_cdc_coef_rd_bank``
+     - out
+     - 1
+     - read bank, the ``CDC_INDEX.BANK`` flop
+   * - ``o_cdc_coef_rd_index``
+     - out
+     - ``CDC_INDEX_W``
+     - read bin, the ``CDC_INDEX.INDEX`` flop
+   * - ``i_cdc_coef_rdata_i``, ``i_cdc_coef_rdata_q``
+     - in
+     - 12 each
+     - coefficient at the read address of the previous cycle, from a flop
+   * - ``i_cdc_active_bank``
+     - in
+     - 1
+     - coefficient bank in use
+   * - ``i_cdc_sat``
+     - in
+     - 1
+     - an H product of the valid block leaving the compensator saturated
    * - ``o_irq``
      - out
      - 1
@@ -209,6 +256,8 @@ change in these cases:
 * a write to an RO register (``ID``, ``BUILD``, ``STATUS``, ``SNAP_DATA``,
   the counters and the monitors)
 * a refused tap write (see Tap writes)
+* a refused coefficient write (see Coefficient access)
+* ``CDC_CTRL``, ``CDC_INDEX`` or ``CDC_DATA`` in a build with ``CDC = 0``
 
 A read of a WO register (``CMD``, ``TAP_WDATA``) returns zero without an
 error. Reserved bits read as zero.
@@ -254,6 +303,8 @@ lanes:
      - 8
    * - decimator (low-CSPR build only)
      - ``ceil(3/(2·LANES)) + 4``
+   * - compensator (CDC builds only)
+     - ``cdc_latency(LANES, 48)`` of ``bqk_cdc_pkg``
    * - FFE
      - 7
    * - phase tracker
@@ -263,6 +314,8 @@ lanes:
 
 ``T_TAG`` is therefore 43 cycles at 140 lanes and 45 at 14 lanes in the
 2-sps build, and 53 at 140 lanes and 54 at 14 lanes in the low-CSPR build.
+A CDC build adds the compensator latency, and the design notes give its
+totals (section Latency).
 ``APPLY_BUSY`` is high for ``T_TAG + 1`` cycles, from cycle ``A+1`` to
 cycle ``A+1+T_TAG``, and a read in cycle ``A+T_TAG+2`` or later sees it
 clear.
@@ -312,6 +365,11 @@ Write clamps
      - ``v > 2047``
      - 2047
 
+``LMS_K16``, ``LMS_K64`` and ``CDC_CTRL`` have no clamp. A threshold pair
+with ``ENTER`` above ``EXIT`` is stored as written. ``CDC_CTRL`` exists only
+when ``CDC = 1``. In the other builds its shadow bit stays at zero, so
+``cfg.cdc.bank_sel`` is constant.
+
 The stored value is what a read returns and what an APPLY copies. The loop
 shift limits are the smallest values at which the gain and carrier loops are
 stable with their loop delays of 7 and 5 blocks (see the Ingress and AGC and
@@ -351,6 +409,43 @@ An accepted write drives ``o_tap_wr`` high in cycle ``A+1`` with
 equal to the merged word. A refused write ends with ``o_pslverr``, leaves the
 holding register unchanged and raises no ``o_tap_wr``. A write with every
 strobe low is still a tap write, with the old holding register as data.
+
+Coefficient access
+------------------
+
+This section applies when ``CDC = 1``. ``CDC_INDEX`` holds ``INDEX``
+(``CDC_INDEX_W`` bits, the upper bits of the field are not stored) and
+``BANK``. Both drive the read address of the compensator banks directly, and
+the bank returns the coefficient at that address one cycle later from a
+flop. The address changes only at the edge that ends an access cycle, and
+the next access cycle is at least two cycles later, so the read data seen
+in any access cycle belongs to the current address. No wait state is
+needed.
+
+A ``CDC_DATA`` access in cycle ``A`` is accepted when it is a read, or a
+write with both of these in cycle ``A``:
+
+* ``CDC_INDEX.BANK`` differs from ``i_cdc_active_bank``
+* ``APPLY_BUSY`` is clear
+
+An accepted write merges the strobed bytes into the coefficient read at the
+current address, so a byte with its strobe low keeps the stored value. It
+drives ``o_cdc_coef_wr`` high in cycle ``A+1`` with ``o_cdc_coef_bank``,
+``o_cdc_coef_index`` and the two halves of the merged word, and the bank
+takes them at the edge that ends cycle ``A+1``. Every accepted access
+increments ``INDEX`` at the edge that ends cycle ``A``, wrapping from
+``CDC_N - 1`` to 0. A refused write ends with ``o_pslverr`` and changes
+neither the bank nor ``INDEX``.
+
+The write lands one cycle after the index has moved on, so a read of the
+bin just written is at least ``CDC_N`` accesses or one ``CDC_INDEX`` write
+later, and always sees the new value. An assertion checks that no access
+meets a write to its own address in the cycle before.
+
+``i_cdc_active_bank`` cannot change between the check in cycle ``A`` and
+the write in cycle ``A+1``. The compensator changes the bank in use only in
+the cycle after the apply tag enters it, which happens while ``APPLY_BUSY``
+is set, and a write is refused then.
 
 Snapshot
 --------
@@ -401,8 +496,9 @@ Interrupts
 
 The sources of ``IRQ_STATUS`` are, bit by bit: ``i_lost_valid``, ``i_drop``,
 ``i_slip``, ``i_snap_done`` while ``SNAP_BUSY`` is set, ``i_tap_sat``,
-``i_mode_change`` and an ignored APPLY. At the edge that ends cycle ``c`` each
-bit becomes
+``i_mode_change``, an ignored APPLY and ``i_cdc_sat``. Bit 7 is masked out of
+``IRQ_STATUS`` and ``IRQ_ENABLE`` when ``CDC = 0``, so it can never be set
+there. At the edge that ends cycle ``c`` each bit becomes
 
 ``status = (status & ~clear) | source``
 
@@ -415,7 +511,8 @@ cycle ``o_irq`` equals ``|(IRQ_STATUS & IRQ_ENABLE)`` of the same cycle.
 Monitors
 --------
 
-``AGC_GAIN``, ``CARRIER_EST``, ``MSE``, ``SNR_DB``, ``CPR_PHASE``,
-``STATUS.DD_MODE`` and ``STATUS.ACTIVE_BANK`` return their inputs in the
-access cycle, zero-extended. The units update these once per valid block
-and set their reset values.
+``AGC_GAIN``, ``CARRIER_EST``, ``MSE``, ``SNR_DB``, ``CPR_PHASE``, ``LMS_Z2``,
+``LMS_Z4``, ``STATUS.DD_MODE``, ``STATUS.ACTIVE_BANK`` and ``STATUS.CDC_BANK``
+return their inputs in the access cycle, zero-extended. ``STATUS.CDC_BANK``
+reads zero when ``CDC = 0``. The units update these once per valid block and
+set their reset values.

@@ -1,4 +1,5 @@
 rtl/bqk_pkg.sv
+rtl/bqk_cdc_pkg.sv
 rtl/bqk_regs_counters.sv
 rtl/bqk_regs_shadow.sv
 rtl/bqk_regs.sv

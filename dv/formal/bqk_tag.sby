@@ -11,13 +11,15 @@ depth 12
 smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL --top bqk_tag_formal regfile_ports.sv bqk_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_guard.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_top.sv bqk_tag_formal.sv
-lowcspr: read_slang -D SYNTHESIS -D FORMAL -G LOW_CSPR=1 --top bqk_tag_formal regfile_ports.sv bqk_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_guard.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_top.sv bqk_tag_formal.sv
+prove: read_slang -D SYNTHESIS -D FORMAL --top bqk_tag_formal regfile_ports.sv bqk_pkg.sv bqk_lms_pkg.sv bqk_cdc_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_rings.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_moments.sv bqk_lms_mode.sv bqk_lms_guard.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_top.sv bqk_tag_formal.sv
+lowcspr: read_slang -D SYNTHESIS -D FORMAL -G LOW_CSPR=1 --top bqk_tag_formal regfile_ports.sv bqk_pkg.sv bqk_lms_pkg.sv bqk_cdc_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_rings.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_moments.sv bqk_lms_mode.sv bqk_lms_guard.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_top.sv bqk_tag_formal.sv
 prep -flatten -top bqk_tag_formal
 
 [files]
 syn/regfile_ports.sv
 rtl/bqk_pkg.sv
+rtl/bqk_lms_pkg.sv
+rtl/bqk_cdc_pkg.sv
 rtl/bqk_ram_1r1w.sv
 rtl/bqk_regs_counters.sv
 rtl/bqk_regs_shadow.sv
@@ -42,10 +44,13 @@ rtl/bqk_ffe_symbol.sv
 rtl/bqk_ffe.sv
 rtl/bqk_cpr_sin_table.sv
 rtl/bqk_cpr.sv
+rtl/bqk_lms_rings.sv
 rtl/bqk_lms_error.sv
 rtl/bqk_lms_gradient.sv
 rtl/bqk_lms_power.sv
 rtl/bqk_lms_block_power.sv
+rtl/bqk_lms_moments.sv
+rtl/bqk_lms_mode.sv
 rtl/bqk_lms_guard.sv
 rtl/bqk_lms.sv
 rtl/bqk_mse_log_table.sv

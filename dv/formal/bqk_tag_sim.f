@@ -1,4 +1,6 @@
 rtl/bqk_pkg.sv
+rtl/bqk_lms_pkg.sv
+rtl/bqk_cdc_pkg.sv
 rtl/bqk_ram_1r1w.sv
 rtl/bqk_rf_macro_model.sv
 rtl/bqk_regs_counters.sv
@@ -24,10 +26,13 @@ rtl/bqk_ffe_symbol.sv
 rtl/bqk_ffe.sv
 rtl/bqk_cpr_sin_table.sv
 rtl/bqk_cpr.sv
+rtl/bqk_lms_rings.sv
 rtl/bqk_lms_error.sv
 rtl/bqk_lms_gradient.sv
 rtl/bqk_lms_power.sv
 rtl/bqk_lms_block_power.sv
+rtl/bqk_lms_moments.sv
+rtl/bqk_lms_mode.sv
 rtl/bqk_lms_guard.sv
 rtl/bqk_lms.sv
 rtl/bqk_mse_log_table.sv
