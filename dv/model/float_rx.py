@@ -52,16 +52,58 @@ def frequency_shift(field, word, start_phase=0):
     return field * np.exp(2j * np.pi * turns)
 
 
-def receive(intensity, word=0, floor=1e-6, fir=None, carrier=None):
-    """Intensity to baseband: log, Hilbert, exp, carrier removal, shift."""
+def receive(intensity, word=0, floor=1e-6, fir=None, carrier=None, compensator=None):
+    """Intensity to baseband: log, Hilbert, exp, carrier removal, shift, and
+    the dispersion compensator when one is given."""
     field = field_from_intensity(intensity, floor, fir)
     stripped, level = remove_carrier(field, carrier)
-    return {
+    received = {
         "field": field,
         "carrier": level,
         "stripped": stripped,
         "baseband": frequency_shift(stripped, word),
     }
+    return compensate(received, compensator)
+
+
+# DISPERSION COMPENSATION
+def overlap_save(signal, bins, lanes, delay):
+    """Ideal overlap-save filter: every block of ``lanes`` samples with the
+    samples before it in a window of len(bins), product with H in floating
+    point, and the ``lanes`` outputs that end ``delay`` samples before the end
+    of the window. The sequence is taken as periodic, so the first windows
+    reach into its end."""
+    signal = np.asarray(signal, dtype=complex)
+    bins = np.asarray(bins, dtype=complex)
+    size = bins.size
+    count = -(-signal.size // lanes)
+    padded = np.resize(signal, count * lanes)
+    history = padded[padded.size - (size - lanes):] if size > lanes else padded[:0]
+    padded = np.concatenate([history, padded])
+    index = (np.arange(count) * lanes)[:, None] + np.arange(size)[None, :]
+    result = np.fft.ifft(np.fft.fft(padded[index], axis=-1) * bins, axis=-1)
+    first = size - lanes - delay
+    return result[:, first:first + lanes].ravel()[:signal.size]
+
+
+class Compensator:
+    """The compensator of a CDC build in floating point: H in bin order (bin
+    k at k fs/CDC_N), blocks of ``lanes`` samples and the output delay."""
+
+    def __init__(self, bins, lanes, delay):
+        self.bins = np.asarray(bins, dtype=complex)
+        self.lanes = lanes
+        self.delay = delay
+
+    def __call__(self, baseband):
+        return overlap_save(baseband, self.bins, self.lanes, self.delay)
+
+
+def compensate(received, compensator):
+    if compensator is not None:
+        received["uncompensated"] = received["baseband"]
+        received["baseband"] = compensator(received["baseband"])
+    return received
 
 
 def error_db(measured, reference, signal=None):
@@ -163,7 +205,7 @@ def circular_filter(signal, response):
 
 
 def receive_upsampled(intensity, word, interpolator=None, decimator=None, floor=1e-6, fir=None,
-                      carrier=None):
+                      carrier=None, compensator=None):
     """Low-CSPR receiver: 2x interpolation of the intensity, the KK chain at
     4 samples per symbol, 2x decimation of the baseband.
 
@@ -184,4 +226,4 @@ def receive_upsampled(intensity, word, interpolator=None, decimator=None, floor=
         received["baseband"] = ideal_decimate(received["baseband"])
     else:
         received["baseband"] = halfband_decimate(received["baseband"], decimator)
-    return received
+    return compensate(received, compensator)

@@ -28,10 +28,15 @@ CPR_CTRL = 0x140
 DEMAP_CTRL = 0x144
 MSE_CTRL = 0x148
 LMS_POWER_WINDOW = 0x14C
+CDC_CTRL = 0x160
+LMS_K16 = 0x150
+LMS_K64 = 0x154
 TAP_INDEX = 0x200
 TAP_WDATA = 0x204
 SNAP_INDEX = 0x210
 SNAP_DATA = 0x214
+CDC_INDEX = 0x230
+CDC_DATA = 0x234
 CLIP_COUNT = 0x300
 FLOOR_COUNT = 0x304
 LOST_VALID_COUNT = 0x308
@@ -43,6 +48,8 @@ CARRIER_EST = 0x384
 MSE = 0x388
 SNR_DB = 0x38C
 CPR_PHASE = 0x390
+LMS_Z2 = 0x394
+LMS_Z4 = 0x398
 
 # FIELDS
 CMD_APPLY = 1 << 0
@@ -54,6 +61,8 @@ STATUS_SNAP_BUSY = 1 << 1
 STATUS_DD_MODE = 1 << 2
 STATUS_SOFT_RST = 1 << 3
 STATUS_ACTIVE_BANK = 1 << 4
+STATUS_CDC_BANK = 1 << 5
+BUILD_CDC = 1 << 17
 
 IRQ_LOST_VALID = 0
 IRQ_DROP = 1
@@ -62,6 +71,7 @@ IRQ_SNAP_DONE = 3
 IRQ_TAP_SAT = 4
 IRQ_MODE_CHANGE = 5
 IRQ_APPLY_IGNORED = 6
+IRQ_CDC_SAT = 7
 
 AGC_LOOP_SHIFT_MIN = 3
 CARRIER_LOOP_SHIFT_MIN = 2
@@ -92,6 +102,8 @@ SHADOWS = {
     DEMAP_CTRL: (0, 0x301),
     MSE_CTRL: (6, 0xF),
     LMS_POWER_WINDOW: (0x8028, 0xFFFF),
+    LMS_K16: (0x01920188, 0x03FF03FF),
+    LMS_K64: (0x01A00196, 0x03FF03FF),
 }
 
 # Read-write registers that take effect at once: reset value and writable bits
@@ -118,6 +130,8 @@ MONITORS = {
     MSE: ("mse", 16),
     SNR_DB: ("snr_db", 16),
     CPR_PHASE: ("cpr_phase", 12),
+    LMS_Z2: ("lms_z2", 24),
+    LMS_Z4: ("lms_z4", 32),
 }
 READ_ONLY = {ID, BUILD, STATUS, SNAP_DATA} | set(COUNTERS) | set(MONITORS)
 WRITE_ONLY = {CMD, TAP_WDATA}
@@ -128,6 +142,15 @@ RESET_READS = {ID: ID_VALUE, CTRL: 0, CMD: 0, STATUS: 0, IRQ_STATUS: 0,
                IRQ_ENABLE: 0, TAP_INDEX: 0, TAP_WDATA: 0, SNAP_INDEX: 0}
 RESET_READS.update({address: value for address, (value, _) in SHADOWS.items()})
 RESET_READS.update({address: 0 for address in COUNTERS})
+
+# Compensator registers, mapped in CDC = 1 builds only
+CDC_SHADOWS = {CDC_CTRL: (0, 0x1)}
+CDC_DATA_MASK = 0x0FFF0FFF
+CDC_INDEX_BANK = 1 << 8
+
+
+def cdc_index_mask(cdc_n):
+    return (cdc_n - 1) | CDC_INDEX_BANK
 
 
 def merge_bytes(old, data, strobe):
@@ -196,11 +219,16 @@ def cfg_fields(shadows):
         ("lms.power_low", 8, shadows[LMS_POWER_WINDOW] & 0xFF),
         ("lms.guard_thresh", 8, guard & 0xFF),
         ("lms.guard_holdoff", 8, guard >> 16 & 0xFF),
+        ("lms.k16_enter", 10, shadows[LMS_K16] & 0x3FF),
+        ("lms.k16_exit", 10, shadows[LMS_K16] >> 16 & 0x3FF),
+        ("lms.k64_enter", 10, shadows[LMS_K64] & 0x3FF),
+        ("lms.k64_exit", 10, shadows[LMS_K64] >> 16 & 0x3FF),
         ("cpr.kp_shift", 4, cpr & 0xF),
         ("cpr.ki_shift", 5, cpr >> 8 & 0x1F),
         ("demap.qam64", 1, demap & 1),
         ("demap.rotation", 2, demap >> 8 & 3),
         ("mse.avg_shift", 4, shadows[MSE_CTRL] & 0xF),
+        ("cdc.bank_sel", 1, shadows.get(CDC_CTRL, 0) & 1),
     ]
 
 
@@ -253,6 +281,11 @@ class RegsInputs:
     snr_db: int = 0
     cpr_phase: int = 0
     dd_mode: int = 0
+    cdc_bank: int = 0  # bank in use (o_active_bank of the compensator)
+    cdc_sat: int = 0
+    cdc_rdata: int = 0  # CDC_DATA word of the coefficient at CDC_INDEX
+    lms_z2: int = 0
+    lms_z4: int = 0
 
 
 @dataclass
@@ -270,15 +303,29 @@ class RegsOutputs:
     snap_req: int = 0
     snap_index: int = 0
     irq: int = 0
+    cdc_write: tuple = None  # (bank, index, CDC_DATA word) loaded at the end of this cycle
     access: bool = False  # an access cycle completes in this cycle
     events: list = field(default_factory=list)
 
 
 class RegsModel:
-    def __init__(self, lanes, low_cspr=0, d_lms=17):
+    def __init__(self, lanes, low_cspr=0, d_lms=17, cdc=0, cdc_n=0):
         self.lanes = lanes
         self.low_cspr = low_cspr
         self.d_lms = d_lms
+        self.cdc = int(bool(cdc))
+        self.cdc_n = cdc_n
+        self.shadow_map = dict(SHADOWS)
+        self.plain_map = dict(PLAIN)
+        self.irq_mask = (1 << IRQ_BITS) - 1
+        if self.cdc:
+            self.shadow_map.update(CDC_SHADOWS)
+            self.plain_map[CDC_INDEX] = (0, cdc_index_mask(cdc_n))
+            self.plain_map[IRQ_ENABLE] = (0, 0xFF)
+            self.irq_mask = 0xFF
+        self.mapped = MAPPED | set(self.shadow_map) | set(self.plain_map)
+        if self.cdc:
+            self.mapped |= {CDC_DATA}
         self.known = False  # no reset seen yet, state unknown
         self.reset()
         self.known = False
@@ -286,8 +333,8 @@ class RegsModel:
     def reset(self):
         self.known = True
         self.pready_r = 0
-        self.plain = {address: value for address, (value, _) in PLAIN.items()}
-        self.shadows = {address: value for address, (value, _) in SHADOWS.items()}
+        self.plain = {address: value for address, (value, _) in self.plain_map.items()}
+        self.shadows = {address: value for address, (value, _) in self.shadow_map.items()}
         self.pending = dict(self.shadows)
         self.apply_pulse = 0
         self.apply_busy = 0
@@ -300,6 +347,7 @@ class RegsModel:
         self.tap_bank = 0
         self.tap_index = 0
         self.tap_wdata = 0
+        self.cdc_wr = None
 
     # VIEWS
     @property
@@ -311,22 +359,25 @@ class RegsModel:
                 | self.snap_busy * STATUS_SNAP_BUSY
                 | (inputs.dd_mode & 1) * STATUS_DD_MODE
                 | self.soft_rst * STATUS_SOFT_RST
-                | (inputs.active_bank & 1) * STATUS_ACTIVE_BANK)
+                | (inputs.active_bank & 1) * STATUS_ACTIVE_BANK
+                | (inputs.cdc_bank & self.cdc) * STATUS_CDC_BANK)
 
     def read_value(self, address, inputs):
         if address == ID:
             return ID_VALUE
         if address == BUILD:
-            return (self.lanes & 0xFFFF) | (self.low_cspr & 1) << 16
+            return (self.lanes & 0xFFFF) | (self.low_cspr & 1) << 16 | self.cdc * BUILD_CDC
         if address == STATUS:
             return self.status(inputs)
         if address == IRQ_STATUS:
             return self.irq_status
         if address in WRITE_ONLY:
             return 0
-        if address in PLAIN:
+        if address == CDC_DATA:
+            return inputs.cdc_rdata & CDC_DATA_MASK
+        if address in self.plain:
             return self.plain[address]
-        if address in SHADOWS:
+        if address in self.shadows:
             return self.shadows[address]
         if address == SNAP_DATA:
             if self.plain[SNAP_INDEX] > TAP_INDEX_P:
@@ -345,6 +396,10 @@ class RegsModel:
         return (bank != (inputs.active_bank & 1) and not self.apply_busy
                 and index <= TAP_INDEX_P)
 
+    def cdc_write_accepted(self, inputs):
+        bank = self.plain[CDC_INDEX] >> 8 & 1
+        return bank != (inputs.cdc_bank & 1) and not self.apply_busy
+
     def decode(self, inputs):
         """(access, write, address, error) of the cycle."""
         pready = self.pready_r & inputs.rst_n
@@ -353,11 +408,13 @@ class RegsModel:
             return False, False, 0, False
         address = inputs.paddr & 0xFFC
         write = bool(inputs.pwrite)
-        if address not in MAPPED:
+        if address not in self.mapped:
             return True, write, address, True
         if write and address in READ_ONLY:
             return True, write, address, True
         if write and address == TAP_WDATA and not self.tap_write_accepted(inputs):
+            return True, write, address, True
+        if write and address == CDC_DATA and not self.cdc_write_accepted(inputs):
             return True, write, address, True
         return True, write, address, False
 
@@ -374,6 +431,7 @@ class RegsModel:
         out.snap_req = self.snap_busy
         out.snap_index = self.plain[SNAP_INDEX]
         out.irq = self.irq
+        out.cdc_write = self.cdc_wr
         access, write, address, error = self.decode(inputs)
         out.access = access
         if access:
@@ -403,7 +461,7 @@ class RegsModel:
         snap_cmd = do_write and address == CMD and strobe & 1 and data & CMD_SNAPSHOT
         clear_counters = bool(do_write and address == CMD and strobe & 1
                               and data & CMD_CLEAR_COUNTERS)
-        irq_clear = data & 0x7F if do_write and address == IRQ_STATUS and strobe & 1 else 0
+        irq_clear = data & self.irq_mask if do_write and address == IRQ_STATUS and strobe & 1 else 0
 
         # interrupt sources of the cycle
         source = 0
@@ -413,6 +471,7 @@ class RegsModel:
         source |= (inputs.snap_done & self.snap_busy & 1) << IRQ_SNAP_DONE
         source |= (inputs.tap_sat & 1) << IRQ_TAP_SAT
         source |= (inputs.mode_change & 1) << IRQ_MODE_CHANGE
+        source |= (inputs.cdc_sat & self.cdc) << IRQ_CDC_SAT
         ignored = bool(apply_cmd and self.apply_busy)
         source |= int(ignored) << IRQ_APPLY_IGNORED
         if irq_clear & source:
@@ -450,6 +509,17 @@ class RegsModel:
             self.tap_wdata = self.tap_hold
             events.append("tap_write")
 
+        # coefficient access, INDEX steps after every accepted one
+        next_cdc_wr = None
+        if access and not error and address == CDC_DATA:
+            index = self.plain[CDC_INDEX]
+            if write:
+                word = merge_bytes(inputs.cdc_rdata & CDC_DATA_MASK, data, strobe) & CDC_DATA_MASK
+                next_cdc_wr = (index >> 8 & 1, index & (self.cdc_n - 1), word)
+                events.append("cdc_write")
+            step_index = (index + 1) & (self.cdc_n - 1)
+            self.plain[CDC_INDEX] = (index & CDC_INDEX_BANK) | step_index
+
         # counters
         for address_counter in COUNTERS:
             increment = getattr(inputs, COUNTER_INPUTS[address_counter])
@@ -464,22 +534,23 @@ class RegsModel:
             events.append("clear_counters")
 
         # plain and shadow writes
-        if do_write and address in PLAIN:
-            mask = PLAIN[address][1]
+        if do_write and address in self.plain_map:
+            mask = self.plain_map[address][1]
             self.plain[address] = merge_bytes(self.plain[address], data, strobe) & mask
-        if do_write and address in SHADOWS:
-            mask = SHADOWS[address][1]
+        if do_write and address in self.shadow_map:
+            mask = self.shadow_map[address][1]
             value = merge_bytes(self.shadows[address], data, strobe) & mask
             clamped = clamp_shadow(address, value, strobe, self.d_lms)
             if clamped != value:
                 events.append("clamp")
             self.shadows[address] = clamped
 
-        self.irq_status = (self.irq_status & ~irq_clear | source) & 0x7F
+        self.irq_status = (self.irq_status & ~irq_clear | source) & self.irq_mask
         self.irq = int(bool(self.irq_status & self.plain[IRQ_ENABLE]))
         self.apply_pulse = next_pulse
         self.apply_busy = next_busy
         self.snap_busy = next_snap
         self.tap_wr = next_tap_wr
+        self.cdc_wr = next_cdc_wr
         self.pready_r = 1
         return events

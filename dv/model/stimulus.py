@@ -44,6 +44,9 @@ def dispersion_response(count, sample_rate, length_km):
     return np.exp(1j * beta2 / 2 * omega ** 2 * length_km * 1e3)
 
 
+LONG_REACH_KM = 80.0  # link of the builds with dispersion compensation
+
+
 @dataclass
 class LinkConfig:
     order: int = 16
@@ -128,6 +131,12 @@ def make_link(rng, symbol_count, config=None):
                       extra={"fine_rate": sample_rate,
                              "fine_intensity": noisy / mean_intensity,
                              "fine_field": optical / np.sqrt(mean_intensity)})
+
+
+def long_reach_config(**options):
+    """LinkConfig of the 80 km link; other fields as given or at their defaults."""
+    options.setdefault("length_km", LONG_REACH_KM)
+    return LinkConfig(**options)
 
 
 def quantize(intensity, scale, dark_level):
