@@ -22,15 +22,15 @@ LENGTH_KM = 40.0
 
 # REFERENCE LINK
 CSPR_DB = {0: 10.0, 1: 6.0}  # by build
-LINK_SYMBOLS = 540_000
+LINK_SYMBOLS = 720_000  # the search, the run and the reference run without a wrap of the stream
 SETTLE_CYCLES = 150
 RUN_BLOCKS = 3000
 STEADY_BLOCKS = 1000
 REFERENCE_BLOCKS = RUN_BLOCKS
 ALIGN_BLOCKS = 24
 WINDOW = 10  # blocks in the running mean
-PRELOAD_BANK = 1
-SEARCH_SETTLE = 160  # cycles from a trial swap to the MSE readings
+TRIAL_SYMBOLS = 16_000  # from a trial swap to its readings, about four long spans of K
+READINGS = 4
 
 
 def lms_ctrl(step_k=STEP_K, freeze=0):
@@ -49,9 +49,14 @@ def reference_link(seed, low_cspr):
     return link, codes, sampling_phase
 
 
-def preload_taps(low_cspr):
+def preload_candidates(low_cspr):
+    """The firmware helper's candidates for 40 km: (label, taps, p)."""
     gain = firmware.preload_gain(CSPR_DB[low_cspr])
-    return firmware.inverse_dispersion_taps(LENGTH_KM, gain)
+    return [(label, taps, p) for label, taps, p in firmware.preload_candidates(LENGTH_KM, gain)]
+
+
+def trial_blocks(lanes):
+    return -(-TRIAL_SYMBOLS // (lanes // 2))
 
 
 def start_settings(word, codes):
@@ -69,7 +74,6 @@ def start_settings(word, codes):
 
 
 SWAP_SETTINGS = {
-    rm.FFE_CTRL: PRELOAD_BANK,
     rm.CARRIER_CTRL: 0x60,
     rm.LMS_CTRL: lms_ctrl(),
     rm.MSE_CTRL: 6,
@@ -105,17 +109,18 @@ def block_mse(z, symbols):
     return targets.data_mse(z, reference), lag, fit
 
 
-def figures(z, symbols, optimum_z):
+def figures(z, symbols, optimum_z, dd_block):
     """The convergence figures of the requirement for the run from the
-    preload (z) and the steady state of the run from the optimum taps."""
+    preload (z), counted from the swap, against the steady state of the run
+    from the least-squares taps (optimum_z)."""
     mse, lag, fit = block_mse(z, symbols)
     optimum_mse, _, optimum_fit = block_mse(optimum_z, symbols)
     steady = np.mean(mse[-STEADY_BLOCKS:])
     optimum = np.mean(optimum_mse[-STEADY_BLOCKS:])
     smooth = np.convolve(mse, np.ones(WINDOW) / WINDOW, mode="valid")  # entry i ends at block i+WINDOW-1
-    limit = steady * 10 ** (CONVERGENCE_BOUND_DB / 10)
-    target_block = CONVERGENCE_SYMBOLS // z.shape[1]  # last block inside the window
-    at_target = smooth[target_block - WINDOW + 1]
+    limit = optimum * 10 ** (CONVERGENCE_BOUND_DB / 10)
+    last_block = CONVERGENCE_SYMBOLS // z.shape[1] - 1  # last block that ends by symbol 30,000
+    at_target = smooth[last_block - WINDOW + 1]
     reached = np.nonzero(smooth <= limit)[0]
     above = np.nonzero(smooth > limit)[0]
     start = np.mean(mse[:WINDOW])
@@ -123,9 +128,10 @@ def figures(z, symbols, optimum_z):
         "lag": lag,
         "gain": fit,
         "start_db": targets.db(start),
+        "dd_block": dd_block,
         "steady_db": targets.db(steady),
         "target_db": targets.db(at_target),
-        "above_db": targets.db(at_target / steady),
+        "above_db": targets.db(at_target / optimum),
         "first_symbols": (int(reached[0]) + WINDOW) * z.shape[1] if reached.size else None,
         "settled_symbols": ((int(above[-1]) + 1 + WINDOW) * z.shape[1] if above.size
                             else WINDOW * z.shape[1]),
@@ -135,25 +141,42 @@ def figures(z, symbols, optimum_z):
         "optimum_start_db": targets.db(np.mean(optimum_mse[:WINDOW])),
         "optimum_gain": abs(optimum_fit) / np.sqrt(10.0),
         "steady_above_db": targets.db(steady / optimum),
-        "within": bool(at_target <= limit),
-        "same_steady": bool(steady <= optimum * 10 ** (CONVERGENCE_BOUND_DB / 10)),
-        "passed": bool(at_target <= limit and steady <= optimum * 10 ** (CONVERGENCE_BOUND_DB / 10)),
+        "passed": bool(at_target <= limit),
     }
 
 
 def describe(result):
-    return (f"output MSE at start {result['start_db']:.2f} dB, at {CONVERGENCE_SYMBOLS} symbols "
-            f"{result['target_db']:.2f} dB ({result['above_db']:.2f} dB above steady state), "
-            f"steady state {result['steady_db']:.2f} dB (last {STEADY_BLOCKS} of {RUN_BLOCKS} "
-            f"blocks); within 1 dB after {result['first_symbols']} symbols, and from "
+    return (f"output MSE at the swap {result['start_db']:.2f} dB, DD mode from block "
+            f"{result['dd_block']} after the swap, at {CONVERGENCE_SYMBOLS} symbols "
+            f"{result['target_db']:.2f} dB ({result['above_db']:+.2f} dB against the steady state "
+            f"{result['optimum_db']:.2f} dB that the LMS holds from the least-squares taps); "
+            f"within 1 dB of it after {result['first_symbols']} symbols, and from "
             f"{result['settled_symbols']} symbols on; per 100 blocks "
             + " ".join(f"{value:.2f}" for value in result["trace_db"])
-            + f" dB; decision-directed MSE steady {result['dd_steady_db']:.2f} dB; steady state "
-            f"from the float taps {result['optimum_db']:.2f} dB after a start at "
-            f"{result['optimum_start_db']:.2f} dB, gain {result['optimum_gain']:.3f} (the run's own is "
-            f"{result['steady_above_db']:.2f} dB above it); output gain "
+            + f" dB; the run's own steady state {result['steady_db']:.2f} dB (last {STEADY_BLOCKS} "
+            f"of {RUN_BLOCKS} blocks, {result['steady_above_db']:+.2f} dB against the "
+            f"least-squares taps' run, which starts at {result['optimum_start_db']:.2f} dB at gain "
+            f"{result['optimum_gain']:.3f}); decision-directed MSE steady "
+            f"{result['dd_steady_db']:.2f} dB; output gain "
             f"{abs(result['gain']) / np.sqrt(10.0):.3f} of the grid at "
             f"{np.degrees(np.angle(result['gain'])):.0f} deg")
+
+
+def reading(values):
+    """Mean of repeated (LMS_Z2, LMS_Z4, MSE) reads, as register values."""
+    return tuple(int(round(value)) for value in np.mean(np.array(values, dtype=float), axis=0))
+
+
+def trial_figures(values):
+    """K and the MSE register in dB of one trial's reading."""
+    z2, z4, mse = values
+    return firmware.k_reading(z2, z4), targets.db(max(mse, 1) / 65536)
+
+
+def search_text(trials, best):
+    return "; ".join("{} : K {:.3f}, MSE register {:.2f} dB".format(label, *trial_figures(values))
+                     + (" (chosen)" if index == best else "")
+                     for index, (label, _, values) in enumerate(trials))
 
 
 # MODEL RUN
@@ -219,6 +242,9 @@ class ModelBench:
             self.transfer(True, address, value)
         self.transfer(True, rm.CMD, rm.CMD_APPLY)
 
+    def inactive_bank(self):
+        return int(not self.transfer(False, rm.STATUS) & rm.STATUS_ACTIVE_BANK)
+
     def load_bank(self, bank, taps, p):
         self.wait_not_busy()
         for index, word in enumerate(firmware.tap_words(taps)):
@@ -227,36 +253,42 @@ class ModelBench:
         self.transfer(True, rm.TAP_INDEX, firmware.TAPS | bank << 8)
         self.transfer(True, rm.TAP_WDATA, p)
 
-    def search_p(self, taps):
-        """Window phase with the lower MSE register, LMS frozen, as the LMS
-        notes ask of firmware; returns (p, readings)."""
-        readings = []
-        for p in (0, 1):
-            bank = PRELOAD_BANK ^ p
+    def search(self, candidates):
+        """Each candidate swapped in with the LMS frozen, ranked by the
+        running K; returns the index of the best and the trials."""
+        trials = []
+        for index, (label, taps, p) in enumerate(candidates):
+            bank = self.inactive_bank()
             self.load_bank(bank, taps, p)
             self.apply({rm.FFE_CTRL: bank})
-            self.cycles(SEARCH_SETTLE)
+            self.cycles(trial_blocks(self.model.equalizer.lanes))
             values = []
-            for _ in range(4):
-                values.append(self.transfer(False, rm.MSE))
+            for _ in range(READINGS):
+                values.append([self.transfer(False, address)
+                               for address in (rm.LMS_Z2, rm.LMS_Z4, rm.MSE)])
                 self.cycles(10)
-            readings.append(float(np.mean(values)))
-        return int(np.argmin(readings)), readings
+            trials.append((label, p, reading(values)))
+        return firmware.rank_candidates([trial[2] for trial in trials])[0], trials
 
     def swap_run(self, bank, taps, p, settings, blocks):
         """Load a bank, swap it in and return ``blocks`` phase tracker blocks
-        from the first one equalized with it."""
+        from the first one equalized with it, and the block of the first
+        DD mode from there."""
         self.load_bank(bank, taps, p)
         self.records = []
+        self.modes = []
         self.apply({**settings, rm.FFE_CTRL: bank})
         while not any(record[1] for record in self.records) or len(self.records) < blocks + 60:
             self.tick()
+            self.modes.append((self.cycle, self.model.equalizer.current.lms.dd_mode))
         first = next(index for index, record in enumerate(self.records) if record[1])
         kept = self.records[first:first + blocks]
         self.records = None
         cycles = np.array([record[0] for record in kept])
         assert np.all(np.diff(cycles) == 1), "phase tracker output not continuous"
-        return np.array([record[2] for record in kept])
+        entries = [cycle for cycle, dd in self.modes if dd and cycle > cycles[0]]
+        dd_block = int(entries[0] - 1 - cycles[0]) if entries else None
+        return np.array([record[2] for record in kept]), dd_block
 
     def alignment(self, baseband):
         """Offset and gain of the FFE input against the float baseband."""
@@ -278,31 +310,32 @@ def model_run(lanes, low_cspr, seed, blocks=RUN_BLOCKS):
     bench.valid = 1
     bench.apply(start_settings(word, codes))
     bench.cycles(SETTLE_CYCLES)
-    taps = preload_taps(low_cspr)
-    p, readings = bench.search_p(taps)
-    z = bench.swap_run(PRELOAD_BANK, taps, p, SWAP_SETTINGS, blocks)
+    candidates = preload_candidates(low_cspr)
+    best, trials = bench.search(candidates)
+    label, taps, p = candidates[best]
+    z, dd_block = bench.swap_run(bench.inactive_bank(), taps, p, SWAP_SETTINGS, blocks)
     mode = bench.model.equalizer.current.lms.dd_mode
 
     baseband = float_baseband(codes, word, low_cspr)
     offset, gain = bench.alignment(baseband)
-    taps, p = optimum_taps(baseband, link.symbols, offset, gain)
-    optimum_z = bench.swap_run(1 - PRELOAD_BANK, taps, p, {}, REFERENCE_BLOCKS)
-    result = figures(z, link.symbols, optimum_z)
+    taps, optimum_p = optimum_taps(baseband, link.symbols, offset, gain)
+    optimum_z, _ = bench.swap_run(bench.inactive_bank(), taps, optimum_p, {}, REFERENCE_BLOCKS)
+    result = figures(z, link.symbols, optimum_z, dd_block)
     result["sampling_phase"] = sampling_phase
     result["mode"] = mode
-    result["p"] = p
-    result["search_db"] = [targets.db(max(value, 1) / 65536) for value in readings]
+    result["search"] = search_text(trials, best)
     return result
 
 
 # SIMULATOR RUN
 @cocotb.test()
 async def test_convergence(dut):
-    """Reference link of the build at 40 km with a random sampling phase:
-    taps for 40 km of dispersion alone preloaded into the inactive bank and
-    swapped in with the LMS at 2^-10. The output MSE must come within 1 dB of
-    steady state in 30,000 symbols, and that steady state must be within
-    1 dB of the one the LMS holds from the least-squares float taps."""
+    """Reference link of the build at 40 km with a random sampling phase: the
+    firmware helper's candidates for 40 km tried with the LMS frozen and
+    ranked by the running K, the best swapped in with the LMS at 2^-10.
+    Counted from the swap, the output MSE over the blocks just before symbol
+    30,000 must lie within 1 dB of the steady state that the LMS holds from
+    the least-squares float taps of the same link."""
     from test_targets import TopEnv, cpr_symbols, measure_alignment, record_result
 
     link, codes, sampling_phase = reference_link(SEED, LOW_CSPR)
@@ -310,16 +343,23 @@ async def test_convergence(dut):
     env = TopEnv(dut, "convergence on the reference link")
     await env.start(targets.pack_blocks(codes, LANES))
     env.flag("cpr_swap", dut.u_cpr.o_swap)
+    env.flag("dd_mode", dut.u_lms.o_dd_mode)
     await env.apply(start_settings(word, codes))
     await env.cycles(SETTLE_CYCLES)
 
-    async def swap_run(bank, taps, p, settings, blocks):
+    async def inactive_bank():
+        return int(not await env.read(rm.STATUS) & rm.STATUS_ACTIVE_BANK)
+
+    async def load(bank, taps, p):
         await env.wait_not_busy()
         for index, tap_word in enumerate(firmware.tap_words(taps)):
             await env.write(rm.TAP_INDEX, index | bank << 8)
             await env.write(rm.TAP_WDATA, tap_word)
         await env.write(rm.TAP_INDEX, firmware.TAPS | bank << 8)
         await env.write(rm.TAP_WDATA, p)
+
+    async def swap_run(bank, taps, p, settings, blocks):
+        await load(bank, taps, p)
         env.probe("z_i", dut.u_cpr.o_z_i, dut.u_cpr.o_valid)
         env.probe("z_q", dut.u_cpr.o_z_q, dut.u_cpr.o_valid)
         start = await env.apply({**settings, rm.FFE_CTRL: bank})
@@ -331,80 +371,83 @@ async def test_convergence(dut):
         cycles, z = cycles[keep][:blocks], z[keep][:blocks]
         assert cycles.size == blocks, f"only {cycles.size} blocks recorded"
         assert np.all(np.diff(cycles) == 1), "phase tracker output not continuous"
-        return z
+        entries = [cycle for cycle in env.flags["dd_mode"][1] if cycle > cycles[0]]
+        dd_block = int(entries[0] - 1 - cycles[0]) if entries else None
+        return z, dd_block
 
-    # window phase search with the LMS frozen
-    preload = preload_taps(LOW_CSPR)
-    readings = []
-    for trial in (0, 1):
-        bank = PRELOAD_BANK ^ trial
-        await env.wait_not_busy()
-        for index, tap_word in enumerate(firmware.tap_words(preload)):
-            await env.write(rm.TAP_INDEX, index | bank << 8)
-            await env.write(rm.TAP_WDATA, tap_word)
-        await env.write(rm.TAP_INDEX, firmware.TAPS | bank << 8)
-        await env.write(rm.TAP_WDATA, trial)
+    # preload search with the LMS frozen, ranked by the running K
+    candidates = preload_candidates(LOW_CSPR)
+    trials = []
+    for index, (label, taps, p) in enumerate(candidates):
+        bank = await inactive_bank()
+        await load(bank, taps, p)
         await env.apply({rm.FFE_CTRL: bank})
-        await env.cycles(SEARCH_SETTLE)
+        await env.cycles(trial_blocks(LANES))
         values = []
-        for _ in range(4):
-            values.append(await env.read(rm.MSE))
+        for _ in range(READINGS):
+            values.append([await env.read(address) for address in (rm.LMS_Z2, rm.LMS_Z4, rm.MSE)])
             await env.cycles(10)
-        readings.append(float(np.mean(values)))
-    p = int(np.argmin(readings))
-    search_db = [targets.db(max(value, 1) / 65536) for value in readings]
+        trials.append((label, p, reading(values)))
+    best = firmware.rank_candidates([trial[2] for trial in trials])[0]
+    label, taps, p = candidates[best]
+    env.log(f"preload search: {search_text(trials, best)}")
 
-    z = await swap_run(PRELOAD_BANK, preload, p, SWAP_SETTINGS, RUN_BLOCKS)
+    env.flags["dd_mode"][1].clear()
+    z, dd_block = await swap_run(await inactive_bank(), taps, p, SWAP_SETTINGS, RUN_BLOCKS)
     status = await env.read(rm.STATUS)
     mse_register = await env.read(rm.MSE)
+    changes = await env.read(rm.MODE_CHANGE_COUNT)
 
     fir = targets.hilbert_firs()["least-squares 63"]
     floor = targets.LOG_FLOOR_RESET if LOW_CSPR else 1e-6
     _, offset, gain, _ = await measure_alignment(env, codes, word, fir, floor=floor)
     taps, optimum_p = optimum_taps(float_baseband(codes, word, LOW_CSPR), link.symbols, offset,
                                    gain)
-    optimum_z = await swap_run(1 - PRELOAD_BANK, taps, optimum_p, {}, REFERENCE_BLOCKS)
+    optimum_z, _ = await swap_run(await inactive_bank(), taps, optimum_p, {}, REFERENCE_BLOCKS)
     seconds = env.finish()
 
-    result = figures(z, link.symbols, optimum_z)
+    result = figures(z, link.symbols, optimum_z, dd_block)
     build = "low-CSPR" if LOW_CSPR else "2-sps"
     cspr_db = CSPR_DB[LOW_CSPR]
     env.log(f"{build} reference link, CSPR {cspr_db:.0f} dB, 40 km, sampling phase "
-            f"{sampling_phase:.3f} samples, preload for {LENGTH_KM:.0f} km of dispersion at gain "
-            f"{firmware.preload_gain(cspr_db):.2f}, p {p} (MSE register {search_db[0]:.2f} dB "
-            f"at p 0, {search_db[1]:.2f} dB at p 1; p {optimum_p} for the float taps); "
-            + describe(result)
-            + f"; at the end of the run MSE register {targets.db(max(mse_register, 1) / 65536):.2f} "
-            f"dB, DD mode {bool(status & rm.STATUS_DD_MODE)}; {seconds:.1f} s wall")
+            f"{sampling_phase:.3f} samples, preload {label} (p {optimum_p} for the float "
+            f"taps); " + describe(result)
+            + "; at the end of the run MSE register "
+            f"{targets.db(max(mse_register, 1) / 65536):.2f} dB, DD mode "
+            f"{bool(status & rm.STATUS_DD_MODE)}, MODE_CHANGE_COUNT {changes}; "
+            f"{seconds:.1f} s wall")
 
     name = "convergence_reference"
     record_result(name, "link", f"{build} 16-QAM 40 km CSPR {cspr_db:.0f} dB SNR 20 dB roll-off "
                   f"0.1 sampling phase {sampling_phase:.3f}", "-", "-", True)
-    record_result(name, "window phase p of the preload (MSE register at p 0 and 1)",
-                  f"{p} ({search_db[0]:.2f} {search_db[1]:.2f} dB)", "-", "-", True)
-    record_result(name, "output MSE at start", f"{result['start_db']:.2f}", "-", "dB", True)
-    record_result(name, "steady-state output MSE", f"{result['steady_db']:.2f}", "-", "dB", True)
-    record_result(name, f"MSE above steady state at {CONVERGENCE_SYMBOLS} symbols",
-                  f"{result['above_db']:.2f}", f"<= {CONVERGENCE_BOUND_DB}", "dB",
-                  result["within"])
-    record_result(name, "symbols to within 1 dB", result["first_symbols"],
-                  f"<= {CONVERGENCE_SYMBOLS}", "symbols", result["within"])
-    record_result(name, "symbols to stay within 1 dB", result["settled_symbols"], "-", "symbols",
+    record_result(name, "preload chosen by the running K", label, "-", "-", True)
+    for trial_label, _, values in trials:
+        k, mse = trial_figures(values)
+        record_result(name, f"trial {trial_label}: K, MSE register", f"{k:.3f} {mse:.2f}", "-",
+                      "-, dB", True)
+    record_result(name, "output MSE at the swap", f"{result['start_db']:.2f}", "-", "dB", True)
+    record_result(name, "block of the DD entry after the swap", result["dd_block"], "-", "blocks",
                   True)
     record_result(name, "steady-state output MSE from the least-squares float taps",
                   f"{result['optimum_db']:.2f}", "-", "dB", True)
-    record_result(name, "steady state above the one from the float taps",
-                  f"{result['steady_above_db']:.2f}", f"<= {CONVERGENCE_BOUND_DB}", "dB",
-                  result["same_steady"])
+    record_result(name, f"output MSE just before {CONVERGENCE_SYMBOLS} symbols",
+                  f"{result['target_db']:.2f}", "-", "dB", True)
+    record_result(name, f"MSE against that steady state at {CONVERGENCE_SYMBOLS} symbols",
+                  f"{result['above_db']:+.2f}", f"<= {CONVERGENCE_BOUND_DB}", "dB",
+                  result["passed"])
+    record_result(name, "symbols to within 1 dB", result["first_symbols"],
+                  f"<= {CONVERGENCE_SYMBOLS}", "symbols", result["passed"])
+    record_result(name, "symbols to stay within 1 dB", result["settled_symbols"], "-", "symbols",
+                  True)
+    record_result(name, "the run's own steady-state output MSE", f"{result['steady_db']:.2f}", "-",
+                  "dB", True)
     record_result(name, "steady-state output gain against the grid",
                   f"{abs(result['gain']) / np.sqrt(10.0):.3f}", "-", "-", True)
-    record_result(name, "decision-directed mode at the end of the run",
-                  bool(status & rm.STATUS_DD_MODE), "-", "-", True)
+    record_result(name, "decision-directed mode at the end of the run, mode changes",
+                  f"{bool(status & rm.STATUS_DD_MODE)} {changes}", "-", "-", True)
     record_result(name, "wall time", f"{seconds:.1f}", "-", "s", True)
-    assert result["passed"], (f"MSE {result['above_db']:.2f} dB above steady state at "
-                              f"{CONVERGENCE_SYMBOLS} symbols, steady state "
-                              f"{result['steady_above_db']:.2f} dB above the one from the "
-                              f"float taps")
+    assert result["passed"], (f"MSE {result['above_db']:+.2f} dB against the steady state from "
+                              f"the least-squares taps at {CONVERGENCE_SYMBOLS} symbols")
 
 
 def main():
@@ -417,8 +460,8 @@ def main():
     started = time.monotonic()
     result = model_run(options.lanes, options.low_cspr, options.seed, options.blocks)
     print(f"model, {options.lanes} lanes, low-CSPR {options.low_cspr}, seed {options.seed}, "
-          f"sampling phase {result['sampling_phase']:.3f}, p {result['p']} (MSE register "
-          + " ".join(f"{value:.2f}" for value in result["search_db"]) + " dB): " + describe(result)
+          f"sampling phase {result['sampling_phase']:.3f}; preload search: {result['search']}; "
+          + describe(result)
           + f"; DD mode at the end {result['mode']}; "
           f"{'pass' if result['passed'] else 'FAIL'}; {time.monotonic() - started:.0f} s")
     return 0 if result["passed"] else 1

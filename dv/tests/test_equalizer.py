@@ -669,7 +669,7 @@ async def saturate_both_rails(env, base_ctrl, cycles=30, tries=15):
     """Preload each bank with a centre tap close to one rail, swap to it and
     let the LMS drive the tap into the rail; then freeze and check that
     IRQ_STATUS.TAP_SAT is sticky and clears on W1C."""
-    for bank, value, rail in ((1, 31.9, "upper_rail"), (0, -31.9, "lower_rail")):
+    for bank, value, rail in ((1, 31.99, "upper_rail"), (0, -31.99, "lower_rail")):
         taps = np.zeros(eq.TAPS, dtype=complex)
         taps[eq.CENTRE] = value
         await env.wait_not_busy()

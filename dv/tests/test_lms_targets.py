@@ -183,3 +183,221 @@ async def test_reset_startup(dut):
     assert reached, (f"decision-directed mode after {dd_block} blocks, held over the last "
                      f"{RESET_MEASURE_BLOCKS} blocks {dd_end and changes == changes_before}")
     assert abs(gain_db) <= RESET_GAIN_DB, f"output gain {gain_db:+.2f} dB off the float taps'"
+
+
+# FALSE STATE
+FALSE_GAIN = 0.7
+FALSE_JUNK = 0.16  # output power of the junk taps, in Es
+FALSE_DD_SYMBOLS = 21_000  # several long spans of K in forced DD
+FALSE_EXIT_BLOCKS = 64  # blocks allowed from automatic mode to RD mode
+FALSE_POLL_BLOCKS = 25
+FALSE_LIMIT_BLOCKS = 4000
+FALSE_MEASURE_BLOCKS = 400
+FALSE_SETTLE_WINDOWS = 4  # windows of FALSE_MEASURE_BLOCKS in DD mode before the last one
+FALSE_GAIN_DB = 1.0
+
+
+def k_value(z2, z4):
+    """K as firmware forms it from LMS_Z2 and LMS_Z4."""
+    return z4 * 2 ** 16 / z2 ** 2 if z2 else float("nan")
+
+
+@cocotb.test()
+async def test_false_state(dut):
+    """16-QAM, 20 dB SNR, roll-off 0.1, 10 dB CSPR (6 dB in the low-CSPR
+    build): taps of a gain of 0.7 plus junk of 0.16 Es held in forced
+    decision-directed mode, then the LMS in automatic mode at k = 10: K sends
+    the engine back to radius-directed mode while the MSE register is below
+    LMS_MSE_EXIT, and the LMS then reaches decision-directed mode and holds
+    it with the output gain within 1 dB of the float taps'."""
+    rng = np.random.default_rng(SEED + 8)
+    env = bench.TopEnv(dut, "false state")
+    dd_blocks = -(-FALSE_DD_SYMBOLS // SYMBOLS)
+    link, codes = bench.make_codes(rng, (dd_blocks + FALSE_LIMIT_BLOCKS + 8 * FALSE_MEASURE_BLOCKS
+                                         + 1500) * SYMBOLS, cspr_db=CSPR_DB, snr_db=20.0)
+    word = stimulus.offset_word(link.offset_hz)
+    fir = targets.hilbert_firs()["least-squares 63"]
+    reference_gain = float_gain(codes, word, link.symbols, fir)
+    await env.start(targets.pack_blocks(codes, LANES))
+    await env.apply(bench.base_settings(word, codes))
+    await env.cycles(120)
+    _, offset, gain, _ = await bench.measure_alignment(env, codes, word, fir, floor=FLOOR)
+    baseband = bench.float_receiver(codes[:120_000], word, fir, FLOOR)["baseband"]
+    _, delay, taps = targets.best_float_ffe(baseband, link.symbols, 100, 30_000)
+
+    # the float taps scaled to an output gain of 0.7, and junk with no part
+    # along the sent symbols
+    matrix = targets.window_matrix(baseband, 100, 30_000, delay)
+    sent = link.symbols[100:30_100]
+    float_output_gain = abs(np.vdot(sent, matrix @ taps) / np.vdot(sent, sent))
+    noise = rng.standard_normal(taps.size) + 1j * rng.standard_normal(taps.size)
+    noise -= np.vdot(sent, matrix @ noise) / np.vdot(sent, matrix @ taps) * taps
+    noise *= np.sqrt(FALSE_JUNK / np.mean(np.abs(matrix @ noise) ** 2))
+    dut_taps, p = bench.float_taps_for_dut(FALSE_GAIN / float_output_gain * taps + noise, delay,
+                                           gain, offset)
+
+    await env.load_bank(1, dut_taps, p)
+    await env.apply({rm.FFE_CTRL: 1, rm.CARRIER_CTRL: 0x60,
+                     rm.LMS_CTRL: bench.lms_ctrl(freeze=1, force_mode=2)})
+    await env.cycles(dd_blocks)
+    held_gain, held_mse = window_figures(*await output_blocks(env, link, FALSE_MEASURE_BLOCKS))
+    mse_register = await env.read(rm.MSE)
+    k_held = k_value(await env.read(rm.LMS_Z2), await env.read(rm.LMS_Z4))
+    mse_exit = rm.SHADOWS[rm.LMS_MSE_EXIT][0]
+    k_exit = (rm.SHADOWS[rm.LMS_K16][0] >> 16 & 0x3FF) / 256
+    changes_start = await env.read(rm.MODE_CHANGE_COUNT)
+
+    start = await env.apply({rm.LMS_CTRL: bench.lms_ctrl()})
+    left = None
+    while env.cycle - start < FALSE_EXIT_BLOCKS + 40:
+        await env.cycles(4)
+        if not await env.read(rm.STATUS) & rm.STATUS_DD_MODE:
+            left = env.cycle - start
+            break
+    dd_block = None
+    trace = []
+    while left is not None and env.cycle - start < FALSE_LIMIT_BLOCKS:
+        await env.cycles(FALSE_POLL_BLOCKS)
+        status = await env.read(rm.STATUS)
+        mse = await env.read(rm.MSE)
+        trace.append((env.cycle - start, targets.db(max(mse, 1) / 65536),
+                      k_value(await env.read(rm.LMS_Z2), await env.read(rm.LMS_Z4))))
+        if status & rm.STATUS_DD_MODE:
+            dd_block = env.cycle - start
+            break
+    settle = []
+    for _ in range(FALSE_SETTLE_WINDOWS if dd_block is not None else 0):
+        settle.append(window_figures(*await output_blocks(env, link, FALSE_MEASURE_BLOCKS)))
+    dd_before = bool(await env.read(rm.STATUS) & rm.STATUS_DD_MODE)
+    changes_before = await env.read(rm.MODE_CHANGE_COUNT)
+    z, reference = await output_blocks(env, link, FALSE_MEASURE_BLOCKS)
+    dd_end = bool(await env.read(rm.STATUS) & rm.STATUS_DD_MODE) and dd_before
+    changes = await env.read(rm.MODE_CHANGE_COUNT)
+    seconds = env.finish()
+
+    end_gain, end_mse = window_figures(z, reference)
+    gain_db = 20 * np.log10(end_gain / reference_gain)
+    detected = (left is not None and left <= FALSE_EXIT_BLOCKS and mse_register <= mse_exit
+                and k_held > k_exit)
+    held = dd_block is not None and dd_end and changes == changes_before
+    register_db = targets.db(max(mse_register, 1) / 65536)
+    env.log(f"held in forced DD for {dd_blocks} blocks: output gain {held_gain:.3f}, MSE "
+            f"{targets.db(held_mse):.2f} dB, MSE register {register_db:.2f} dB, K {k_held:.3f} "
+            f"(reset EXIT {k_exit:.3f}); automatic: RD mode after {left} blocks, DD mode after "
+            f"{dd_block} blocks (polled every {FALSE_POLL_BLOCKS}), mode changes "
+            f"{changes - changes_start}; per poll (blocks, MSE register dB, K): "
+            + "; ".join(f"{blocks} {mse:.2f} {k:.3f}" for blocks, mse, k in trace)
+            + f"; then per {FALSE_MEASURE_BLOCKS} blocks "
+            + ", ".join(f"{value:.3f}/{targets.db(mse):.2f}" for value, mse in settle)
+            + f" (gain/MSE dB); last {FALSE_MEASURE_BLOCKS} blocks DD held {held}, output gain "
+            f"{end_gain:.3f} ({gain_db:+.2f} dB against the float taps' {reference_gain:.3f}), MSE "
+            f"{targets.db(end_mse):.2f} dB; {seconds:.1f} s wall")
+    name = "false_state"
+    bench.record_result(name, "output gain and MSE held in forced DD",
+                        f"{held_gain:.3f} {targets.db(held_mse):.2f}", "-", "-, dB", True)
+    bench.record_result(name, "MSE register and K held in forced DD",
+                        f"{register_db:.2f} {k_held:.3f}",
+                        f"MSE <= EXIT, K > {k_exit:.3f}", "dB, -", mse_register <= mse_exit
+                        and k_held > k_exit)
+    bench.record_result(name, "blocks from automatic mode to RD mode", left,
+                        f"<= {FALSE_EXIT_BLOCKS}", "blocks", detected)
+    bench.record_result(name, "blocks from automatic mode to DD mode", dd_block,
+                        f"<= {FALSE_LIMIT_BLOCKS}", "blocks", dd_block is not None)
+    bench.record_result(name, f"DD mode held over the last {FALSE_MEASURE_BLOCKS} blocks", held,
+                        "True", "-", held)
+    bench.record_result(name, "output gain against the float taps'", f"{gain_db:+.2f}",
+                        f"within {FALSE_GAIN_DB}", "dB", abs(gain_db) <= FALSE_GAIN_DB)
+    bench.record_result(name, "wall time", f"{seconds:.1f}", "-", "s", True)
+    assert detected, (f"the false state was not left by K: RD after {left} blocks, MSE register "
+                      f"0x{mse_register:04x}, K {k_held:.3f}")
+    assert held, f"DD mode after {dd_block} blocks, held {dd_end and changes == changes_before}"
+    assert abs(gain_db) <= FALSE_GAIN_DB, f"output gain {gain_db:+.2f} dB off the float taps'"
+
+
+# STABILITY IN FORCED RD MODE
+# The clean link gives the highest output SNR the ADC band allows, where the
+# radius-directed error is stiffest in the ISI directions.
+CLEAN_LINK = {"cspr_db": 14.0, "rolloff": 0.01, "snr_db": 30.0}
+STABILITY_STEPS = (6, 16)
+STABILITY_BLOCKS = 320
+STABILITY_FROZEN_BLOCKS = 300
+STABILITY_LATE_BLOCKS = 100
+STABILITY_DB = 1.0
+
+
+def normalized_mse(z, reference):
+    """Error power against the best complex gain times the reference,
+    relative to that gain's signal power, and the gain."""
+    soft, sent = z.ravel(), reference.ravel()
+    gain = np.vdot(sent, soft) / np.vdot(sent, sent)
+    error = np.mean(np.abs(soft - gain * sent) ** 2)
+    return error / (abs(gain) ** 2 * np.mean(np.abs(sent) ** 2)), abs(gain)
+
+
+async def rd_stability(dut, order):
+    qam64 = int(order == 64)
+    rng = np.random.default_rng(SEED + 9 + qam64)
+    env = bench.TopEnv(dut, f"forced RD stability, {order}-QAM")
+    blocks = len(STABILITY_STEPS) * (STABILITY_FROZEN_BLOCKS + STABILITY_BLOCKS + 400) + 1500
+    link, codes = bench.make_codes(rng, blocks * SYMBOLS, order=order, **CLEAN_LINK)
+    word = stimulus.offset_word(link.offset_hz)
+    fir = targets.hilbert_firs()["least-squares 63"]
+    await env.start(targets.pack_blocks(codes, LANES))
+    await env.apply({**bench.base_settings(word, codes), rm.DEMAP_CTRL: qam64})
+    await env.cycles(120)
+    _, offset, gain, _ = await bench.measure_alignment(env, codes, word, fir, floor=FLOOR)
+    baseband = bench.float_receiver(codes[:120_000], word, fir, FLOOR)["baseband"]
+    snr, delay, taps = targets.best_float_ffe(baseband, link.symbols, 100, 30_000)
+    dut_taps, p = bench.float_taps_for_dut(taps, delay, gain, offset)
+    dut_taps = dut_taps * np.sqrt((42.0 if qam64 else 10.0) / 10.0)
+    env.log(f"{order}-QAM clean link: float FFE {snr:.2f} dB at delay {delay}, p {p}")
+
+    failures = []
+    for step_k in STABILITY_STEPS:
+        bank = int(not await env.read(rm.STATUS) & rm.STATUS_ACTIVE_BANK)
+        await env.load_bank(bank, dut_taps, p)
+        await env.apply({rm.FFE_CTRL: bank, rm.CARRIER_CTRL: 0x60,
+                         rm.LMS_CTRL: bench.lms_ctrl(step_k=step_k, freeze=1, force_mode=1)})
+        await env.cycles(160)
+        z, reference = await output_blocks(env, link, STABILITY_FROZEN_BLOCKS)
+        frozen, frozen_gain = normalized_mse(z, reference)
+        await env.write(rm.IRQ_STATUS, 1 << rm.IRQ_TAP_SAT)
+        await env.apply({rm.LMS_CTRL: bench.lms_ctrl(step_k=step_k, force_mode=1)})
+        z, reference = await output_blocks(env, link, STABILITY_BLOCKS)
+        saturated = bool(await env.read(rm.IRQ_STATUS) >> rm.IRQ_TAP_SAT & 1)
+        late, late_gain = normalized_mse(z[-STABILITY_LATE_BLOCKS:],
+                                         reference[-STABILITY_LATE_BLOCKS:])
+        trace = [targets.db(normalized_mse(z[first:first + 80], reference[first:first + 80])[0])
+                 for first in range(0, STABILITY_BLOCKS, 80)]
+        growth = targets.db(late / frozen)
+        passed = growth <= STABILITY_DB and not saturated
+        env.log(f"k = {step_k}: frozen {targets.db(frozen):.2f} dB at gain {frozen_gain:.3f}; "
+                "adapting per 80 blocks " + ", ".join(f"{value:.2f}" for value in trace)
+                + f" dB; last {STABILITY_LATE_BLOCKS} blocks {targets.db(late):.2f} dB at gain "
+                f"{late_gain:.3f}, {growth:+.2f} dB; TAP_SAT {saturated}")
+        name = f"rd_stability_{order}qam"
+        bench.record_result(name, f"output MSE change at k = {step_k}, last "
+                            f"{STABILITY_LATE_BLOCKS} of {STABILITY_BLOCKS} blocks against "
+                            f"{STABILITY_FROZEN_BLOCKS} frozen", f"{growth:+.2f}",
+                            f"<= {STABILITY_DB}", "dB", growth <= STABILITY_DB)
+        bench.record_result(name, f"TAP_SAT at k = {step_k}", saturated, "False", "-",
+                            not saturated)
+        if not passed:
+            failures.append(f"k = {step_k}: {growth:+.2f} dB, TAP_SAT {saturated}")
+    seconds = env.finish()
+    bench.record_result(f"rd_stability_{order}qam", "wall time", f"{seconds:.1f}", "-", "s", True)
+    assert not failures, f"{order}-QAM forced RD: " + "; ".join(failures)
+
+
+@cocotb.test()
+async def test_rd_stability_16qam(dut):
+    """Clean link in 16-QAM, float taps, forced RD at k = 6 and 16: the
+    normalized output MSE of the last 100 of 320 adapting blocks within 1 dB
+    of the 300 frozen blocks before, and no tap saturated."""
+    await rd_stability(dut, 16)
+
+
+@cocotb.test()
+async def test_rd_stability_64qam(dut):
+    """The same in 64-QAM."""
+    await rd_stability(dut, 64)

@@ -72,6 +72,12 @@ def equalizer_settings(shadows):
     window = shadows[rm.LMS_POWER_WINDOW]
     config.lms.power_low = window & 0xFF
     config.lms.power_high = window >> 8 & 0xFF
+    thresholds_16 = shadows[rm.LMS_K16]
+    thresholds_64 = shadows[rm.LMS_K64]
+    config.lms.k16_enter = thresholds_16 & 0x3FF
+    config.lms.k16_exit = thresholds_16 >> 16 & 0x3FF
+    config.lms.k64_enter = thresholds_64 & 0x3FF
+    config.lms.k64_exit = thresholds_64 >> 16 & 0x3FF
     guard = shadows[rm.GUARD_CTRL]
     config.lms.guard_thresh = guard & 0xFF
     config.lms.guard_holdoff = guard >> 16 & 0xFF
@@ -131,7 +137,8 @@ class TopModel:
             tap_sat=current.bank.tap_sat, agc_gain=ingress.extra.get("gain", 0x100),
             carrier_level=carrier.extra.get("level", 0), mse=current.mse.mse,
             snr_db=current.mse.snr_db, cpr_phase=current.cpr.theta,
-            dd_mode=current.lms.dd_mode)
+            dd_mode=current.lms.dd_mode, lms_z2=current.lms.z2_mean,
+            lms_z4=current.lms.z4_mean)
 
     def step(self, port):
         """One cycle: returns the register outputs, the stream outputs and

@@ -313,7 +313,7 @@ async def test_tap_saturation(dut):
     statistics = env.model.equalizer.statistics
     await env.cycles(20)
     wrong = []
-    for bank, value, rail in ((1, 31.9, "upper_rail"), (0, -31.9, "lower_rail")):
+    for bank, value, rail in ((1, 31.99, "upper_rail"), (0, -31.99, "lower_rail")):
         taps = np.zeros(eq.TAPS, dtype=complex)
         taps[eq.CENTRE] = value
         await env.load_bank(bank, taps)

@@ -56,10 +56,19 @@ def equalizer_settings(shadows):
     return config
 
 
+def regs_inputs(self, port):
+    """The shared bench's register inputs, keeping the LMS outputs of the
+    cycle for the port comparison."""
+    self.lms_now = self.equalizer.current.lms
+    return PLAIN_REGS_INPUTS(self, port)
+
+
 # The shared bench maps no LMS_POWER_WINDOW into the model's settings, so a
 # write of it would reach the design alone.
 PLAIN_SETTINGS = top.equalizer_settings
 top.equalizer_settings = equalizer_settings
+PLAIN_REGS_INPUTS = top.TopModel.regs_inputs
+top.TopModel.regs_inputs = regs_inputs
 
 
 class StartupEnv(top.TopEnv):
@@ -75,9 +84,21 @@ class StartupEnv(top.TopEnv):
 
     def compare(self, c, regs_out, stream):
         super().compare(c, regs_out, stream)
+        self.compare_lms(c)
         for name, (valid, ports, records) in self.recording.items():
             if self.sample(valid):
                 records.append((c, [handle.value.to_unsigned() for handle in ports]))
+
+    def compare_lms(self, c):
+        """Mode, mode change pulse and running means on the LMS ports in
+        every cycle."""
+        lms = self.dut.u_lms
+        want = self.model.lms_now
+        for port, value in (("o_dd_mode", want.dd_mode), ("o_mode_change", want.mode_change),
+                            ("o_z2_mean", want.z2_mean), ("o_z4_mean", want.z4_mean)):
+            seen = self.sample(getattr(lms, port))
+            if seen != value:
+                self.mismatch(c, f"u_lms.{port} {seen} expected {value}")
 
     def record(self, name, valid, *ports):
         self.recording[name] = (valid, ports, [])
