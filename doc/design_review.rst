@@ -9,7 +9,9 @@ the low-CSPR extension and the loop changes, worked case by case through the
 changed specification by a reviewer who had no part in them, added DR-21 to
 DR-25. A review of the radius-directed change, the output prefetch and the
 dispersion compensation option added DR-26 to DR-30, and the measurements
-of the same changes added DR-31 to DR-33. Each row gives the
+of the same changes added DR-31 to DR-33. A review of the mode switch
+statistic and the gain-neutral radius-directed error added DR-34 to DR-39.
+Each row gives the
 failing case, its severity, the fix or the reason for none, and the test or
 run that covers it.
 
@@ -284,23 +286,29 @@ run that covers it.
      - The plan states the sizes and keeps whole layouts at 14 lanes, with
        ``bqk_cdc`` alone at a layout-only ``CDC_OVERLAP`` of 16 as the
        fallback.
-     - Not covered yet. The option is not built. A synthesis of the FFT
-       alone at 256 points gave 505,441 cells (forward) and 731,286 cells
-       (inverse).
+     - Not covered yet: ``make pnr`` was not run on the compensated
+       builds. Synthesis of ``bqk_cdc`` alone gave 308,188 cells and 49,739
+       registers at 14 lanes and 1,794,331 cells and 282,173 registers at
+       140 lanes, so the 14-lane unit is larger than the plan's 190,000.
    * - DR-29
      - A reset bank with no delay and loaded banks with a delay in H would
        repeat 29 symbols at the first swap, with no flag.
      - medium
      - Every bank, the reset bank included, delays the stream by exactly
        ``CDC_DELAY``, and H is centred on zero.
-     - Not covered yet. The option is not built.
+     - ``cdc_14`` and ``cdc_lowcspr_14`` (``test_unit_bank_and_link``,
+       ``test_bank_swap``, ``test_swap_next_to_slip``): swaps from the reset
+       bank to an 80 km bank and back, every block against the model of the
+       bank it was computed with, and the latency on both banks.
    * - DR-30
      - A bank with a mean ``|H|²`` other than one would change the LMS loop
        gain if the power were measured before the compensator.
      - low
      - The LMS measures the power of the FFE input blocks, which in a
        compensated build is after the compensator.
-     - Not covered yet. The option is not built.
+     - ``cdc_14`` and ``cdc_lowcspr_14`` (``test_lms_gain_normalized``):
+       LMS at k = 6 with a bank whose mean ``|H|²`` is not one, bit for bit
+       against the model.
    * - DR-31
      - The floating-point receiver's half-band interpolator had a pass band
        edge four times the design's and no unit-gain constraint at DC, so
@@ -331,3 +339,75 @@ run that covers it.
        the AGC gain has settled.
      - ``make floor-sweep``, and the ``convergence_140`` run at both floors.
        How much of the loss comes from the AGC transient was not measured.
+   * - DR-34
+     - The running MSE is measured against the decisions and folds, so a
+       decision-directed state at a gain of 0.7 with junk of 0.16 ``Es``
+       reads -11.6 dB inside the power window, below the entry threshold,
+       and the engine enters and keeps decision-directed mode in it.
+     - high
+     - The switch also needs the normalized fourth moment
+       ``K = E|z|⁴/(E|z|²)²`` of the FFE output below ``LMS_K16`` or
+       ``LMS_K64.ENTER`` over the short span, and ``K`` above ``EXIT`` over
+       the long span sends the engine back. The running means are readable
+       as ``LMS_Z2`` and ``LMS_Z4``.
+     - ``mode_switch_14`` and ``mode_switch_lowcspr_14`` (``test_false_state``,
+       ``test_k_edges``, ``test_k_edges_pattern``), ``lms_target_140`` and
+       ``lms_target_lowcspr_140`` (``test_false_state``), and the false-state
+       row of ``make lms-startup``.
+   * - DR-35
+     - Nearest-ring errors on fixed rings push the gain down with noise, so
+       radius-directed mode settles near a gain of 0.75 at the reference
+       links' SNR, next to the false state.
+     - high
+     - The rings are scaled by the output power, and once per block the
+       component of the ring errors along ``z`` (the ring offset) is
+       removed, so the common-scale term alone sets the gain. At 14 lanes
+       the offset and the power are averaged over as many symbols as one
+       140-lane block holds.
+     - ``startup_14`` and ``startup_lowcspr_14`` (``test_forced_rd``,
+       ``test_startup_low_gain``), ``lms_target_140`` and
+       ``lms_target_lowcspr_140`` (``test_forced_rd``) and the forced
+       radius-directed rows of ``make lms-startup``.
+   * - DR-36
+     - A radius-directed error set for decision-directed speed on the
+       reference links is two to four times stiffer on a clean link or in
+       64-QAM, which makes ``k = 6`` and 7 unstable.
+     - high
+     - The radius-directed gain comes from a table indexed by the long-span
+       ``K``, the radius-directed step is at least ``k = 8``, and the LMS
+       notes extend the stability table to radius-directed mode for ``K``
+       from 1.32 to 2 in both orders.
+     - ``mode_switch_14`` and ``mode_switch_lowcspr_14``
+       (``test_rd_stability_16qam``, ``test_rd_stability_64qam``,
+       ``test_rd_stability_from_reset``), ``lms_target_140`` and
+       ``lms_target_lowcspr_140`` (the same cases at 140 lanes).
+   * - DR-37
+     - A start far above steady state reads ``K`` near 1.8, and with a
+       64-block running ``K`` the entry fires only at the end of the
+       30,000-symbol window.
+     - medium
+     - The entry uses the short span (about 1,000 symbols) and the exit the
+       long span (about 4,000 symbols). Firmware ranks preloads for 40 km
+       by the running ``K`` with the LMS frozen before it swaps one in.
+     - ``convergence_140`` and ``convergence_lowcspr_140``, which report the
+       block of the entry.
+   * - DR-38
+     - Spans counted in blocks average ten times fewer symbols at 14 lanes,
+       so the 14-lane tests would switch on noise that the 140-lane build
+       never sees.
+     - medium
+     - Every span of the switch is defined in symbols, with its shift given
+       for 14 and 140 lanes, and at 14 lanes the ring offset and the ring
+       scale are averaged over the symbols of one 140-lane block.
+     - The 14-lane ``startup`` and ``mode_switch`` suites and the 140-lane
+       ``lms_target`` runs with the same thresholds, and the ``--lanes 14``
+       run of the start-up study.
+   * - DR-39
+     - A plateau rule without a tolerance fails about half of the
+       converged runs, because two averages of one converged state differ
+       by about 0.035 dB rms.
+     - medium
+     - The target is the requirements' own: the MSE averaged over the
+       blocks just before symbol 30,000 within 1 dB of the steady state
+       that the LMS holds from the least-squares taps.
+     - ``convergence_140`` and ``convergence_lowcspr_140``.

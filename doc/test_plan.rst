@@ -16,7 +16,8 @@ Each suite is one line of ``dv/tests/suites.tsv`` and runs at 14 and 140
 lanes, with these exceptions. ``loops`` runs at 140 lanes in each build.
 ``counters`` and ``release`` run at 14 lanes in each build, and
 ``lowcspr_features`` at 14 lanes. ``regs`` also runs at 14 lanes in the
-low-CSPR build, and ``startup`` at 14 lanes in each build. ``fft`` runs at
+low-CSPR build, and ``startup``, ``mode_switch`` and ``cdc`` at 14 lanes
+in each build (``cdc`` with ``CDC = 1``). ``fft`` runs at
 the transform sizes and settings named in its rows. ``make test`` runs them all in parallel and records each
 suite's wall time. The 140-lane
 target measurements are in ``dv/tests/targets.tsv`` and run with
@@ -109,6 +110,27 @@ target measurements are in ``dv/tests/targets.tsv`` and run with
        window's edges, a window with ``LOW`` above ``HIGH``, the return to
        radius-directed mode below the window, and 2,000 blocks of forced
        radius-directed mode, every beat against the model
+   * - ``mode_switch``
+     - ``bqk_top`` in each build
+     - the thresholds of ``K`` at both edges and in a pattern, a QAM order
+       change by an apply in mid-run, forced modes and the return to
+       automatic, a soft reset with ``LMS_Z2`` and ``LMS_Z4`` reloaded after
+       it, a start in the false state (gain 0.7 with junk taps, forced
+       decision-directed then automatic), and forced radius-directed mode
+       at k = 6 and 16 on a clean 20 dB link in 16-QAM and 64-QAM and from
+       reset at 40 km, every beat and the running means against the model
+   * - ``cdc``
+     - ``bqk_top`` with ``CDC = 1`` in each build
+     - the compensator's output inside the top every cycle and every beat
+       against the chained models: the unit bank as a pure delay of
+       ``CDC_DELAY``, the 80 km link with H for 80 km, bank swaps from the
+       reset bank to an 80 km bank and back (with an FFE swap in the same
+       apply and next to a guard slip), LMS at k = 6 behind a bank whose
+       mean ``|H|²`` is not one, gaps, ``i_rst_n`` under traffic with stale
+       history, a soft reset with an access in the first cycle after it,
+       product saturation with its sticky bit and interrupt, ``CDC_INDEX``
+       increment and wrap, readback of both banks and the refused write to
+       the bank in use, and 10,000 cycles of throughput with a fixed latency
    * - ``fft``
      - ``bqk_fft``
      - impulses, full-scale tones, rails, uniform and Gaussian random
@@ -126,8 +148,15 @@ target measurements are in ``dv/tests/targets.tsv`` and run with
        state that the LMS keeps from the least-squares float taps
    * - ``lms_target`` (``make targets``)
      - ``bqk_top`` in each build
-     - 8,000 blocks of forced radius-directed mode from the float taps, and
-       the start from ``i_rst_n`` with every register at its reset value
+     - 8,000 blocks of forced radius-directed mode from the float taps, the
+       start from ``i_rst_n`` with every register at its reset value, the
+       false state at 140 lanes, and forced radius-directed stability at
+       k = 6 and 16 in 16-QAM and 64-QAM
+   * - ``cdc_target`` (``make targets``)
+     - ``bqk_top`` with ``CDC = 1`` in each build
+     - throughput and latency at 140 lanes over 10,000 cycles with
+       compensator bank swaps, FFE swaps, mode switches, freeze and guard
+       slips, at the ports only
 
 Corner cases
 ------------
