@@ -353,7 +353,9 @@ run that covers it.
      - ``mode_switch_14`` and ``mode_switch_lowcspr_14`` (``test_false_state``,
        ``test_k_edges``, ``test_k_edges_pattern``), ``lms_target_140`` and
        ``lms_target_lowcspr_140`` (``test_false_state``), and the false-state
-       row of ``make lms-startup``.
+       row of ``make lms-startup``. The state is left by ``K`` within 41 to
+       56 blocks in every run. The 140-lane runs then converge, and the
+       14-lane runs end 1.25 to 1.36 dB low in gain (known issues).
    * - DR-35
      - Nearest-ring errors on fixed rings push the gain down with noise, so
        radius-directed mode settles near a gain of 0.75 at the reference
@@ -380,7 +382,10 @@ run that covers it.
      - ``mode_switch_14`` and ``mode_switch_lowcspr_14``
        (``test_rd_stability_16qam``, ``test_rd_stability_64qam``,
        ``test_rd_stability_from_reset``), ``lms_target_140`` and
-       ``lms_target_lowcspr_140`` (the same cases at 140 lanes).
+       ``lms_target_lowcspr_140`` (the same cases at 140 lanes). The
+       16-QAM case at 14 lanes (2-sps, 2.11 dB) and the 64-QAM case at 140
+       lanes (1.83 dB, before the step floor was raised) miss the 1 dB
+       limit and are listed as known failing.
    * - DR-37
      - A start far above steady state reads ``K`` near 1.8, and with a
        64-block running ``K`` the entry fires only at the end of the
@@ -390,7 +395,7 @@ run that covers it.
        long span (about 4,000 symbols). Firmware ranks preloads for 40 km
        by the running ``K`` with the LMS frozen before it swaps one in.
      - ``convergence_140`` and ``convergence_lowcspr_140``, which report the
-       block of the entry.
+       block of the entry (0 and 51 blocks after the swap). Both pass.
    * - DR-38
      - Spans counted in blocks average ten times fewer symbols at 14 lanes,
        so the 14-lane tests would switch on noise that the 140-lane build
