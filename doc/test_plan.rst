@@ -209,7 +209,8 @@ Coverage
 --------
 
 ``make coverage`` runs every 14-lane suite of both builds on Verilator,
-merges the line and cover-point data with ``verilator_coverage`` and writes
+except the suites of the compensated builds, merges the line and
+cover-point data with ``verilator_coverage`` and writes
 it in lcov's format. lcov applies the exclusions and fails the target below
 90 % of the RTL's lines or of its branches. An if or else arm and a case item
 count as branches. The exclusions, each with its reason, are the lines of
@@ -219,6 +220,12 @@ count as branches. The exclusions, each with its reason, are the lines of
 * the constant functions of the Hilbert lane and of the half-band lane,
   which give and recode their coefficients and size their adder trees
   during elaboration
+* the compensator's package, whose constant functions size the FFT and
+  recode its twiddle constants
+
+The compensated builds are left out because their line-coverage model
+holds the FFTs' constant products in 286 MB of C++, which takes hours to
+compile. Their line and branch coverage is therefore not measured.
 
 The target fails if a line of an excluded function ran.
 
