@@ -65,14 +65,12 @@ module bqk_lms_error
   logic [ERRORS-1:0][SOFT_W-1:0] ring_b_r;
   logic [ERRORS-1:0][SOFT_W-1:0] radial_a_r;
   logic [ERRORS-1:0][SOFT_W-1:0] radial_b_r;
-  logic radial_qam64_r;
 
   always_ff @(posedge i_clk) begin
-    ring_a_r <= i_z_i;
-    ring_b_r <= i_z_q;
+    ring_a_r   <= i_z_i;
+    ring_b_r   <= i_z_q;
     radial_a_r <= ring_a_r;
     radial_b_r <= ring_b_r;
-    radial_qam64_r <= i_qam64;
   end
 
   // DECISIONS AND TRIG TABLE
@@ -82,9 +80,8 @@ module bqk_lms_error
   logic [12:0] cosine_value;
   logic [ERRORS-1:0][DEC_W-1:0] dec_i_r;
   logic [ERRORS-1:0][DEC_W-1:0] dec_q_r;
-  logic signed [TRIG_W-1:0] cosine_r;
-  logic signed [TRIG_W-1:0] sine_r;
-  logic dd_mode_r;
+  logic signed [TRIG_W-1:0] cosine;
+  logic signed [TRIG_W-1:0] sine;
 
   assign sine_index   = {1'b0, i_theta[9:0]};
   assign cosine_index = 11'd1024 - sine_index;
@@ -99,35 +96,53 @@ module bqk_lms_error
       .o_value(cosine_value)
   );
 
+  always_comb begin
+    case (i_theta[11:10])
+      2'd0: begin
+        cosine = TRIG_W'(cosine_value);
+        sine   = TRIG_W'(sine_value);
+      end
+      2'd1: begin
+        cosine = -TRIG_W'(sine_value);
+        sine   = TRIG_W'(cosine_value);
+      end
+      2'd2: begin
+        cosine = -TRIG_W'(cosine_value);
+        sine   = -TRIG_W'(sine_value);
+      end
+      default: begin
+        cosine = TRIG_W'(sine_value);
+        sine   = -TRIG_W'(cosine_value);
+      end
+    endcase
+  end
+
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < ERRORS; i++) begin
       dec_i_r[i] <= decide(i_zc_i[i][SOFT_W-1:SOFT_W-DEC_W], i_qam64);
       dec_q_r[i] <= decide(i_zc_q[i][SOFT_W-1:SOFT_W-DEC_W], i_qam64);
     end
-    case (i_theta[11:10])
-      2'd0: begin
-        cosine_r <= TRIG_W'(cosine_value);
-        sine_r   <= TRIG_W'(sine_value);
-      end
-      2'd1: begin
-        cosine_r <= -TRIG_W'(sine_value);
-        sine_r   <= TRIG_W'(cosine_value);
-      end
-      2'd2: begin
-        cosine_r <= -TRIG_W'(cosine_value);
-        sine_r   <= -TRIG_W'(sine_value);
-      end
-      default: begin
-        cosine_r <= TRIG_W'(sine_value);
-        sine_r   <= -TRIG_W'(cosine_value);
-      end
-    endcase
-    dd_mode_r <= i_dd_mode;
   end
 
   // ERROR OF THE MODE IN USE
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < ERRORS; i++) begin
+  // Each error symbol keeps its own copy of the trig values, the mode and the
+  // order, because one register would drive every symbol's adders and selects
+  // through a deep buffer tree. The keep attribute stops synthesis from
+  // merging them.
+  for (genvar i = 0; i < ERRORS; i++) begin : g_symbol
+    (* keep *) logic signed [TRIG_W-1:0] cosine_r;
+    (* keep *) logic signed [TRIG_W-1:0] sine_r;
+    (* keep *) logic dd_mode_r;
+    (* keep *) logic qam64_r;
+
+    always_ff @(posedge i_clk) begin
+      cosine_r  <= cosine;
+      sine_r    <= sine;
+      dd_mode_r <= i_dd_mode;
+      qam64_r   <= i_qam64;
+    end
+
+    always_ff @(posedge i_clk) begin
       logic signed [ROT_W+1:0] rotated_i;
       logic signed [ROT_W+1:0] rotated_q;
       logic signed [RD_PROD_W-1:0] product_i;
@@ -143,7 +158,7 @@ module bqk_lms_error
 
       product_i = $signed(radial_a_r[i]) * $signed(i_radius[i]);
       product_q = $signed(radial_b_r[i]) * $signed(i_radius[i]);
-      shift = radial_qam64_r ? 5'(RD_SHIFT_64) : 5'(RD_SHIFT_16);
+      shift = qam64_r ? 5'(RD_SHIFT_64) : 5'(RD_SHIFT_16);
       radial_i = ((RD_PROD_W + 1)'(product_i) + ((RD_PROD_W + 1)'(1) <<< (shift - 1))) >>> shift;
       radial_q = ((RD_PROD_W + 1)'(product_q) + ((RD_PROD_W + 1)'(1) <<< (shift - 1))) >>> shift;
 
@@ -162,7 +177,7 @@ module bqk_lms_error
   // Both checks skip the first cycles, whose registers hold no computed value yet
   a_zero_radius :
   assert property (@(posedge i_clk) 1'b1 ##2 $past(
-      !dd_mode_r && i_radius == '0
+      !g_symbol[0].dd_mode_r && i_radius == '0
   ) |-> o_e_i == '0 && o_e_q == '0);
 
   a_odd_decisions :

@@ -21,6 +21,7 @@ module bqk_lms_guard
   localparam int unsigned MOMENT_W = 32;
   localparam int unsigned SCALE_W = MOMENT_W + 7;  // 64 N, and THRESH W
   localparam int unsigned STAGES = 5;
+  localparam int unsigned THRESH_HALF = 4;
 
   // TAP ENERGY
   logic [FFE_TAPS-1:0][ENERGY_W-1:0] energy_r;
@@ -74,20 +75,30 @@ module bqk_lms_guard
   end
 
   // CROSS-MULTIPLY
-  logic [SCALE_W-2:0] bound_r;  // non-negative
+  // The bound W THRESH is kept as two partial products, one per half of
+  // THRESH, and the compare adds them, because the whole product missed the
+  // clock at 140 lanes.
+  logic [SCALE_W-2:0] bound_low_r;  // W THRESH[3:0]
+  logic [SCALE_W-2:0] bound_high_r;  // W THRESH[7:4]
   logic [SCALE_W-1:0] scaled_moment_r;
 
   always_ff @(posedge i_clk) begin
-    bound_r         <= (SCALE_W - 1)'(total_r) * (SCALE_W - 1)'(i_thresh);
+    bound_low_r     <= (SCALE_W - 1)'(total_r) * (SCALE_W - 1)'(i_thresh[THRESH_HALF-1:0]);
+    bound_high_r    <= (SCALE_W - 1)'(total_r) * (SCALE_W - 1)'(i_thresh[7:THRESH_HALF]);
     scaled_moment_r <= SCALE_W'($signed(moment_r)) <<< 6;
   end
 
   // COMPARE
   logic [STAGES-1:0] ready_r;
+  logic signed [SCALE_W:0] bound;
+  logic signed [SCALE_W:0] moment_wide;
+
+  assign bound = (SCALE_W + 1)'(bound_low_r) + ((SCALE_W + 1)'(bound_high_r) << THRESH_HALF);
+  assign moment_wide = (SCALE_W + 1)'($signed(scaled_moment_r));
 
   always_ff @(posedge i_clk) begin
-    o_late  <= $signed(scaled_moment_r) > $signed({1'b0, bound_r});
-    o_early <= $signed(scaled_moment_r) < -$signed({1'b0, bound_r});
+    o_late  <= moment_wide > bound;
+    o_early <= moment_wide < -bound;
   end
 
   always_ff @(posedge i_clk) begin

@@ -22,8 +22,7 @@ module bqk_lms_rings
   localparam int unsigned FLOOR_W = BLOCK_POWER_W + 12 - 19 + 1;  // rho_min
   localparam int unsigned COMMON_SHIFT = 10;  // (Es 2^14 - Pn) >> 10
   localparam int unsigned COMMON_W = BLOCK_POWER_W - COMMON_SHIFT + 2;
-  localparam int unsigned RHO_MAX = 2 ** (LMS_RHO_W - 1) - 1;
-  localparam int unsigned CEILING_LEVEL = (RHO_MAX + 1) * 2 ** LMS_RING_SHIFT - 1;  // rho > RHO_MAX
+  localparam int unsigned RHO_BOUND = 43691;  // 2^23 (2/3) / 2^7, above every rho
   localparam int unsigned RADIAL_W = DIFF_W + 2;  // v_s + 64 - s + 128 (c - phi)
   localparam int unsigned TERM_W = LMS_RHO_W + LMS_WORD_W + 1;
   localparam int unsigned NUMER_W = TERM_W + $clog2(ERRORS);
@@ -31,6 +30,7 @@ module bqk_lms_rings
   localparam int unsigned LEAD_W = $clog2(WEIGHT_W);
   localparam int unsigned PRODUCT_W = NUMER_W + LMS_RECIP_W + 1;
   localparam int unsigned RECIP_SHIFT = 12;  // 1/D is T_r 2^-(12+L)
+  localparam int unsigned RECIP_HALF = LMS_RECIP_W / 2;
   localparam int unsigned SHIFTED_W = PRODUCT_W - RECIP_SHIFT;
   localparam int unsigned NF = span_shift(LMS_OFFSET_SPAN, ERRORS);  // sums averaged over 2^NF
   localparam int unsigned OFFSET_DELAY = NF == 0 ? 3 : 5;  // cycles from i_zc to the offset load
@@ -136,58 +136,61 @@ module bqk_lms_rings
   end
 
   // RING ERRORS
-  // Every ring is tried in parallel: its difference, its floor and ceiling
-  // tests and its sum with c - phi, so that the ring choice is a final select.
-  // The ceiling acts only for a block power near full scale.
+  // Every ring is tried in parallel: its difference, its floor test and its
+  // sum with c - phi, so that the ring choice is a final select. Both orders
+  // are worked out and the order of the block picks one of them last,
+  // because it arrives with the apply tag late in the cycle.
+  // The upper clamp of rho is left out, because it never acts. s is at most
+  // 2^23, so a ring above a midpoint exceeds s by at most 2/3 of 2^23, and
+  // the inner ring is at most 0.2 of the block power.
   logic [LMS_OFFSET_W-1:0]                 offset_r;
   logic [      ERRORS-1:0][ LMS_RHO_W-1:0] rho_r;
   logic [      ERRORS-1:0][LMS_WORD_W-1:0] word_e_r;
 
   always_ff @(posedge i_clk) begin
-    logic signed [RADIAL_W-1:0] common;
     logic signed [RADIAL_W-1:0] offset;
-    logic signed [RADIAL_W-1:0] floor_radial;
-    logic signed [RADIAL_W-1:0] ceiling_radial;
     logic signed [  DIFF_W-1:0] floor_level;
-    common = RADIAL_W'($signed(common_r[i_qam64])) <<< LMS_RING_SHIFT;
     offset = RADIAL_W'($signed(offset_r)) <<< LMS_RING_SHIFT;
     floor_level = -(DIFF_W'(floor_r) <<< LMS_RING_SHIFT);
-    floor_radial = common - offset - (RADIAL_W'(floor_r) <<< LMS_RING_SHIFT);
-    ceiling_radial = common - offset + (RADIAL_W'(RHO_MAX) <<< LMS_RING_SHIFT);
     for (int i = 0; i < ERRORS; i++) begin
-      logic [3:0] ring;
-      logic [LMS_RINGS-1:0] floored;
-      logic [LMS_RINGS-1:0] ceiling;
-      logic [LMS_RINGS-1:0][LMS_RHO_W-1:0] rho;
-      logic [LMS_RINGS-1:0][LMS_RADIUS_W-1:0] radius;
-      ring = '0;
-      for (int k = 0; k < LMS_RINGS - 1; k++) begin
-        if ((i_qam64 || k < LMS_MIDS_16) && SCALED_W'(square_c_r[i]) >= mid_r[i_qam64][k]) begin
-          ring = 4'(k + 1);
+      logic [1:0][   LMS_RHO_W-1:0] rho_order;
+      logic [1:0][LMS_RADIUS_W-1:0] radius_order;
+      for (int order = 0; order < 2; order++) begin
+        logic signed [RADIAL_W-1:0] common;
+        logic signed [RADIAL_W-1:0] floor_radial;
+        logic [3:0] ring;
+        logic [LMS_RINGS-1:0] floored;
+        logic [LMS_RINGS-1:0][LMS_RHO_W-1:0] rho;
+        logic [LMS_RINGS-1:0][LMS_RADIUS_W-1:0] radius;
+        common = RADIAL_W'($signed(common_r[order])) <<< LMS_RING_SHIFT;
+        floor_radial = common - offset - (RADIAL_W'(floor_r) <<< LMS_RING_SHIFT);
+        ring = '0;
+        for (int k = 0; k < LMS_RINGS - 1; k++) begin
+          if ((order != 0 || k < LMS_MIDS_16) && SCALED_W'(square_c_r[i]) >= mid_r[order][k]) begin
+            ring = 4'(k + 1);
+          end
+        end
+        for (int k = 0; k < LMS_RINGS; k++) begin
+          logic signed [  DIFF_W-1:0] difference;
+          logic signed [RADIAL_W-1:0] radial;
+          difference = DIFF_W'(ring_r[order][k]) + DIFF_W'(2 ** (LMS_RING_SHIFT - 1))
+              - DIFF_W'(square_c_r[i]);
+          radial = RADIAL_W'(ring_r[order][k]) + RADIAL_W'(2 ** (LMS_RING_SHIFT - 1))
+              - RADIAL_W'(square_c_r[i]) + common - offset;
+          floored[k] = difference < floor_level;
+          rho[k] = LMS_RHO_W'(difference >>> LMS_RING_SHIFT);
+          radius[k] = sat_radius(radial >>> LMS_RING_SHIFT);
+        end
+        if (floored[ring]) begin
+          rho_order[order]    = LMS_RHO_W'(-$signed(LMS_RHO_W'(floor_r)));
+          radius_order[order] = sat_radius(floor_radial >>> LMS_RING_SHIFT);
+        end else begin
+          rho_order[order]    = rho[ring];
+          radius_order[order] = radius[ring];
         end
       end
-      for (int k = 0; k < LMS_RINGS; k++) begin
-        logic signed [  DIFF_W-1:0] difference;
-        logic signed [RADIAL_W-1:0] radial;
-        difference = DIFF_W'(ring_r[i_qam64][k]) + DIFF_W'(2 ** (LMS_RING_SHIFT - 1))
-            - DIFF_W'(square_c_r[i]);
-        radial = RADIAL_W'(ring_r[i_qam64][k]) + RADIAL_W'(2 ** (LMS_RING_SHIFT - 1))
-            - RADIAL_W'(square_c_r[i]) + common - offset;
-        floored[k] = difference < floor_level;
-        ceiling[k] = difference > $signed(DIFF_W'(CEILING_LEVEL));
-        rho[k] = LMS_RHO_W'(difference >>> LMS_RING_SHIFT);
-        radius[k] = sat_radius(radial >>> LMS_RING_SHIFT);
-      end
-      if (floored[ring]) begin
-        rho_r[i]    <= LMS_RHO_W'(-$signed(LMS_RHO_W'(floor_r)));
-        o_radius[i] <= sat_radius(floor_radial >>> LMS_RING_SHIFT);
-      end else if (ceiling[ring]) begin
-        rho_r[i]    <= LMS_RHO_W'(RHO_MAX);
-        o_radius[i] <= sat_radius(ceiling_radial >>> LMS_RING_SHIFT);
-      end else begin
-        rho_r[i]    <= rho[ring];
-        o_radius[i] <= radius[ring];
-      end
+      rho_r[i]    <= rho_order[i_qam64];
+      o_radius[i] <= radius_order[i_qam64];
     end
     word_e_r <= word_c_r;
   end
@@ -255,12 +258,19 @@ module bqk_lms_rings
     end
 
     // PRODUCT
-    logic [PRODUCT_W-1:0] product_r;
+    // The product is kept as two partial products, one per half of the
+    // reciprocal, and the offset stage adds them, because the whole product
+    // was one of the longest paths at 140 lanes.
+    logic [PRODUCT_W-1:0] product_low_r;
+    logic [PRODUCT_W-1:0] product_high_r;
     logic [   LEAD_W-1:0] product_lead_r;
     logic                 product_empty_r;
 
     always_ff @(posedge i_clk) begin
-      product_r       <= PRODUCT_W'($signed(numer_r)) * PRODUCT_W'(recip_d_r);
+      logic [PRODUCT_W-1:0] numer_wide;
+      numer_wide = PRODUCT_W'($signed(numer_r));
+      product_low_r   <= numer_wide * PRODUCT_W'(recip_d_r[RECIP_HALF-1:0]);
+      product_high_r  <= numer_wide * PRODUCT_W'(recip_d_r[LMS_RECIP_W-1:RECIP_HALF]);
       product_lead_r  <= numer_lead_r;
       product_empty_r <= numer_empty_r;
     end
@@ -272,8 +282,9 @@ module bqk_lms_rings
       end else if (valid_r[OFFSET_DELAY-1]) begin
         logic signed [PRODUCT_W-1:0] rounded;
         logic [5:0] shift;
-        shift   = 6'(RECIP_SHIFT) + 6'(product_lead_r);
-        rounded = $signed(product_r) + (PRODUCT_W'(1) << (shift - 6'd1));
+        shift = 6'(RECIP_SHIFT) + 6'(product_lead_r);
+        rounded = $signed(product_low_r) + $signed(product_high_r << RECIP_HALF) +
+            (PRODUCT_W'(1) << (shift - 6'd1));
         offset_r <= product_empty_r ? '0 : sat_offset(SHIFTED_W'(rounded >>> shift));
       end
     end
@@ -399,6 +410,15 @@ module bqk_lms_rings
 `ifndef SYNTHESIS
   a_offset_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(offset_r));
+
+  for (genvar i = 0; i < ERRORS; i++) begin : g_rho_check
+    a_rho_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst) valid_r[0] |-> $signed(
+        rho_r[i]
+    ) <= $signed(
+        LMS_RHO_W'(RHO_BOUND)
+    ));
+  end
 
   a_radius_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst) valid_r[0] |-> !$isunknown(

@@ -290,8 +290,10 @@ midpoints). For error symbol ``j_i`` with ``s = a² + b²``:
 * ``ρ_min = (Pr·3277 + 2^18) >> 19``, the ring floor (0.8 of the power,
   LSB 2^-7)
 * ``ρ = min(max((R²_s - s + 64) >> 7, -ρ_min), 2^17 - 1)`` (signed 18
-  bits, LSB 2^-7; the upper clamp acts only for a block power near full
-  scale)
+  bits, LSB 2^-7). The upper clamp never acts, because ``s`` is at most
+  2^23, a scaled ring exceeds the scaled midpoint below it by at most 2/3 of
+  that midpoint and the inner ring is at most 0.2 of ``Pr``, so ``ρ`` is at
+  most 43,673. The RTL leaves the clamp out.
 * ``c = (Es·2^14 - Pr) >> 10`` (signed, LSB 2^-7)
 * ``r = sat14(ρ + c - φ)`` (LSB 2^-7), with ``φ`` the ring offset below
 * ``e_i = sat12(rnd_{7+Q}(a·r))``, ``e_q = sat12(rnd_{7+Q}(b·r))``
