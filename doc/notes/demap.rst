@@ -257,11 +257,27 @@ Timing
    * - 0
      - rotation, regions, ``NS`` sampled
    * - 1
-     - ``x·NS`` per dimension, table read of ``h`` and ``k``
+     - ``x·NS`` per dimension in two halves, table read of ``h`` and ``k``,
+       levels ``2^8 - k·NS``
    * - 2
-     - ``4h·(x·NS) - 1024k·NS + 2^18``
+     - ``4h·(x·NS) - 1024k·NS + 2^18`` above the LLR point, carries from below
+       it
    * - 3
-     - shift, saturate and pack, ``o_llr`` in cycle 4
+     - carries added, saturate and pack, ``o_llr`` in cycle 4
+
+We keep every carry chain to about 20 bits, so that the two arithmetic
+stages fit the clock with margin. The product ``x·NS`` is summed from the radix-4
+digits of ``x`` in two halves that meet at bit 17. The carries out of the
+low half are not added into the high half but go on as a count ``c`` (0 to
+7), and cycle 2 adds ``h·c`` at the LLR point, because
+``4h·c·2^17 = h·c·2^19``. Cycle 2 in turn keeps only the two carries out of
+the 19 bits below the LLR point, and cycle 3 adds them before it saturates.
+
+The table entries are recoded in cycle 1, ``h`` into two radix-4 digits and
+``k`` into a one-hot select. Each value of ``k`` has one level
+``2^8 - k·NS``, which holds the rounding constant and is shared by all
+symbols. The noise scale is registered once for every 7 symbols and once
+more for the levels, so that no register drives every product.
 
 Resets
 ------
