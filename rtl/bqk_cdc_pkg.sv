@@ -17,6 +17,8 @@ package bqk_cdc_pkg;
   // FFT CONSTANTS
   localparam int unsigned FFT_FRAC = 12;  // twiddle fraction bits
   localparam int unsigned FFT_DIGITS = 8;  // radix-4 digit positions of a twiddle constant
+  localparam int unsigned FFT_SPLIT_SUM = 32;  // widest final add of a twiddle in one cycle
+  localparam int unsigned FFT_SPLIT_W = 10;  // top product bits added after the tree register
   localparam real FFT_PI = 3.14159265358979323846;
   localparam real FFT_ROOT2 = 1.41421356237309504880;
 

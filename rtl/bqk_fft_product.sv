@@ -6,10 +6,11 @@ module bqk_fft_product
     parameter int          CONST_A     = 4096,
     parameter int          CONST_B     = 0,
     parameter int unsigned ROUND_SHIFT = FFT_FRAC,
-    parameter int unsigned OUT_W       = 16
+    parameter int unsigned OUT_W       = 16,
+    parameter bit          SPLIT       = 1'b0       // register the tree, add in the next cycle
 ) (
     input  logic             i_clk,
-    input  logic             i_valid,  // the operands are valid
+    input  logic             i_valid,  // the operands, or with SPLIT the tree registers, are valid
     input  logic [ OP_W-1:0] i_a,
     /* verilator lint_off UNUSEDSIGNAL */
     // Unused where CONST_B is zero.
@@ -159,8 +160,40 @@ module bqk_fft_product
 
   assign full_sum = row[ROWS-2] + row[ROWS-1];
 
-  always_ff @(posedge i_clk) begin
-    value_r <= full_sum[ROUND_SHIFT+:OUT_W];
+  if (SPLIT) begin : g_split
+    // The register takes the low result bits with their carry and the top
+    // TOP_W bits of both rows, which are added in the next cycle. With the
+    // tree and the whole add in one cycle the path had no margin, because
+    // synthesis builds the add as a ripple chain where the clock allows.
+    localparam int unsigned TOP_W = FFT_SPLIT_W;
+    localparam int unsigned LOW_W = ROUND_SHIFT + OUT_W - TOP_W;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [        LOW_W:0] low_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [OUT_W-TOP_W-1:0] low_value_r;
+    logic                   low_carry_r;
+    logic [      TOP_W-1:0] top_sum_r;
+    logic [      TOP_W-1:0] top_carry_r;
+    logic [      TOP_W-1:0] top_value;
+
+    assign low_sum = {1'b0, row[ROWS-2][LOW_W-1:0]} + {1'b0, row[ROWS-1][LOW_W-1:0]};
+
+    always_ff @(posedge i_clk) begin
+      low_value_r <= low_sum[LOW_W-1:ROUND_SHIFT];
+      low_carry_r <= low_sum[LOW_W];
+      top_sum_r   <= row[ROWS-2][LOW_W+:TOP_W];
+      top_carry_r <= row[ROWS-1][LOW_W+:TOP_W];
+    end
+
+    assign top_value = top_sum_r + top_carry_r + TOP_W'(low_carry_r);
+
+    always_ff @(posedge i_clk) begin
+      value_r <= {top_value, low_value_r};
+    end
+  end else begin : g_single
+    always_ff @(posedge i_clk) begin
+      value_r <= full_sum[ROUND_SHIFT+:OUT_W];
+    end
   end
 
   assign o_value = value_r;
@@ -170,14 +203,29 @@ module bqk_fft_product
   if (ROUND_SHIFT == 0 || ROUND_SHIFT + OUT_W > ACC_W) begin : g_shift_error
     $error("rounding shift %0d does not fit the accumulator", ROUND_SHIFT);
   end
+  if (SPLIT && OUT_W <= FFT_SPLIT_W) begin : g_split_error
+    $error("split product of %0d bits is not above %0d", OUT_W, FFT_SPLIT_W);
+  end
   if (fft_recoded(CONST_A) != CONST_A || fft_recoded(CONST_B) != CONST_B) begin : g_recode_error
     $error("offset radix-4 digits do not rebuild %0d and %0d", CONST_A, CONST_B);
   end
 
   // The result must be a sign extension of its OUT_W bits.
-  assert property (@(posedge i_clk) i_valid |->
-      full_sum[ACC_W-1:ROUND_SHIFT+OUT_W-1] == '0 ||
-      full_sum[ACC_W-1:ROUND_SHIFT+OUT_W-1] == '1)
+  logic [ACC_W-1:ROUND_SHIFT+OUT_W-1] check_top;
+
+  if (SPLIT) begin : g_check_split
+    logic [ACC_W-1:ROUND_SHIFT+OUT_W-1] check_top_r;
+
+    always_ff @(posedge i_clk) begin
+      check_top_r <= full_sum[ACC_W-1:ROUND_SHIFT+OUT_W-1];
+    end
+
+    assign check_top = check_top_r;
+  end else begin : g_check_single
+    assign check_top = full_sum[ACC_W-1:ROUND_SHIFT+OUT_W-1];
+  end
+
+  assert property (@(posedge i_clk) i_valid |-> check_top == '0 || check_top == '1)
   else $error("twiddle product overflows %0d bits", OUT_W);
 `endif
 

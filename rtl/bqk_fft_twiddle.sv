@@ -9,7 +9,7 @@ module bqk_fft_twiddle
     parameter int unsigned SHIFT    = 0
 ) (
     input  logic             i_clk,
-    input  logic             i_valid,  // the operand registers hold a valid block
+    input  logic             i_valid,  // the middle register stage holds a valid block
     input  logic [ IN_W-1:0] i_i,
     input  logic [ IN_W-1:0] i_q,
     output logic [OUT_W-1:0] o_i,
@@ -20,7 +20,9 @@ module bqk_fft_twiddle
   localparam int REAL_PART = fft_twiddle_real(LENGTH, EXPONENT);
   localparam int IMAG_PART = fft_twiddle_imag(LENGTH, EXPONENT);
   localparam bit ROOT_HALF = fft_root_half(LENGTH, EXPONENT);
+  localparam bit TRIVIAL = REAL_PART == 0 || IMAG_PART == 0;  // 1 or -j, one row a part
   localparam int unsigned ROUND_SHIFT = FFT_FRAC + SHIFT;
+  localparam bit SPLIT = ROUND_SHIFT + OUT_W > FFT_SPLIT_SUM && OUT_W > FFT_SPLIT_W;
 
   // Pre-add of the shared sqrt(1/2) term: the part is K (sign_a a + sign_b b).
   localparam int unsigned PRE_SUM = 0;  // a + b
@@ -89,7 +91,7 @@ module bqk_fft_twiddle
         .i_b    (term_q_r),
         .o_value(o_q)
     );
-  end else begin : g_general
+  end else if (TRIVIAL || !SPLIT) begin : g_single
     // Operand register, so that every point of the stage has the latency of the pre-add.
     logic [IN_W-1:0] operand_i_r;
     logic [IN_W-1:0] operand_q_r;
@@ -124,6 +126,38 @@ module bqk_fft_twiddle
         .i_valid(i_valid),
         .i_a    (operand_i_r),
         .i_b    (operand_q_r),
+        .o_value(o_q)
+    );
+  end else begin : g_general
+    // The tree takes the butterfly registers, and its rows are registered
+    // in place of the operands.
+    bqk_fft_product #(
+        .OP_W       (IN_W),
+        .CONST_A    (REAL_PART),
+        .CONST_B    (-IMAG_PART),
+        .ROUND_SHIFT(ROUND_SHIFT),
+        .OUT_W      (OUT_W),
+        .SPLIT      (1'b1)
+    ) u_product_i (
+        .i_clk  (i_clk),
+        .i_valid(i_valid),
+        .i_a    (i_i),
+        .i_b    (i_q),
+        .o_value(o_i)
+    );
+
+    bqk_fft_product #(
+        .OP_W       (IN_W),
+        .CONST_A    (IMAG_PART),
+        .CONST_B    (REAL_PART),
+        .ROUND_SHIFT(ROUND_SHIFT),
+        .OUT_W      (OUT_W),
+        .SPLIT      (1'b1)
+    ) u_product_q (
+        .i_clk  (i_clk),
+        .i_valid(i_valid),
+        .i_a    (i_i),
+        .i_b    (i_q),
         .o_value(o_q)
     );
   end

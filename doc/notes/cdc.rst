@@ -205,6 +205,17 @@ written, and ``a + b`` is formed one stage ahead of the multiplies. The
 products and sums wrap in ``P + 12`` bits, which holds every ``re`` and
 ``im`` exactly, so the result is the formula above bit for bit.
 
+Each multiply is a set of radix-4 Booth rows of its coefficient, reduced to
+two rows by a carry-save tree, and ``k3`` takes its rows from ``-(c + d)``.
+Two more 3:2 levels add the rows of ``k1`` to those of ``-k3`` for ``re``
+and to those of ``k2`` for ``im``, with the rounding half in the constant
+rows. The multiply stage then adds only the 10 bits below the rounding
+point and registers their carry beside the upper ``P + 2`` bits of both
+rows. The sum stage adds those, which is the rounded part, and clamps it.
+We split the add this way because synthesis builds every carry-propagate
+add as a ripple chain while the clock allows, and a whole multiply with
+its add in one stage then left no margin.
+
 Saturation is an event of a valid block only. ``o_sat`` is high with
 ``o_valid`` of a block when at least one part of at least one of its
 ``CDC_N`` products was clamped, and low in every other cycle after the
@@ -257,7 +268,7 @@ Pipeline and latency
      - ``a``, ``b``, ``a + b``, the coefficient of the block's bank
    * - multiplies
      - 1
-     - ``k1``, ``k2``, ``k3``
+     - ``re`` and ``im`` above the rounding point as two rows each, the carry from below it
    * - sum, rounding and saturation
      - 1
      - ``y``, clamp flags
@@ -337,26 +348,96 @@ and ``bqk_cdc`` as its top (not a make target).
    * - ``LANES``
      - Cells
      - Registers
+     - Area (um²)
      - Worst setup slack, layout estimate
      - Worst setup slack, unbuffered netlist
-   * - 140
-     - 1,794,331
-     - 282,173
-     - +1.3 ps
-     - -353.7 ps
    * - 14
-     - 308,188
-     - 49,739
-     - +7.2 ps
-     - -171.3 ps
+     - 331,057
+     - 50,375
+     - 48,901
+     - +127.5 ps
+     - +188.5 ps
 
-By the layout estimate, which decides, the worst paths at both sizes are the
-twiddle products of the first stage of the inverse FFT, as in the synthesis
-of the FFT alone. The unbuffered figure at 140 lanes is a multiply of the
-coefficient product, whose final add synthesis built as a ripple chain
-because the estimate left it time. In an earlier run the bank select sat
-in the multiply stage, where it left 8 ps by the estimate at 14 lanes and
-49 ps at 140 lanes, so it moved into the pre-add stage.
+Synthesis builds every carry-propagate add and every multiply as a ripple
+chain or an array where the clock allows, so a stage whose smallest form
+only just fits ends with no margin. Before the split registers described
+above, the unit at 14 lanes had 308,188 cells, 49,739 registers and an
+area of 46,176 um². Its twiddle products of the first stage of the inverse
+FFT left +7.2 ps by the layout estimate and -171.3 ps in the unbuffered
+netlist. At 140 lanes (1,794,331 cells, 282,173 registers) they left
++1.3 ps by the estimate, and a multiply of the coefficient product left
+-353.7 ps in the unbuffered netlist. The
+split kept every output bit and the latency, and cost 5.9 % of area at 14
+lanes. The twiddle split adds 18 to 20 registers to a general point of the
+inverse FFT, and the coefficient product takes about 14 % more area, most
+of it in the selection of its Booth rows.
+
+At 14 lanes the worst path by the estimate now leaves the register of a
+coefficient product for the module port (+127.5 ps). The worst path
+between registers, and the worst of the unbuffered netlist, is a twiddle
+product of the first forward stage, which keeps its one-cycle add
+(+180.6 ps and +188.5 ps). The unit at 140 lanes has not been synthesized
+whole since the split, so its figures are those of the pieces below.
+
+The pieces were also synthesized alone with two threads, at their sizes at
+140 lanes, with their ports under the constraints of the top. The first
+figure of each pair is the layout estimate, the second the unbuffered
+netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Before the split
+     - After
+     - Worst path after
+   * - ``bqk_fft_product``, inverse, ``e = 106`` of 256
+     - +3.3 ps, -33.5 ps
+     - +284.0 ps, +228.5 ps
+     - tree and low add, from the operand ports
+   * - ``bqk_fft_twiddle``, the same point
+     - +4.9 ps, +22.6 ps
+     - +134.5 ps, +105.3 ps
+     - tree and low add, from the operand ports
+   * - ``bqk_fft_stage``, first inverse stage
+     - +1.7 ps, -265.3 ps
+     - +262.3 ps, +117.2 ps
+     - tree and low add, from the butterfly registers
+   * - ``bqk_fft_stage``, second inverse stage
+     - +1.5 ps, -185.4 ps
+     - +234.2 ps, +71.4 ps
+     - tree and low add, from the butterfly registers
+   * - ``bqk_fft_stage``, forward stages
+     - +212.4 ps, +37.8 ps or more
+     - unchanged
+     - twiddle product, first stage
+   * - ``bqk_fft``, inverse instance
+     - +1.1 ps, -284.2 ps
+     - +19.4 ps, +94.2 ps
+     - butterflies of the third stage, from a twiddle register
+   * - ``bqk_cdc_product``
+     - +74.3 ps, -6.5 ps
+     - +573.9 ps, +589.5 ps
+     - sum and clamp
+   * - ``bqk_cdc_bank``
+     - +1.6 ps, -338.0 ps
+     - +28.5 ps, +302.9 ps
+     - coefficient read, from the index port
+
+In the inverse FFT alone (729,768 cells, 124,865 registers, 1.6 % more
+area than before) the worst path by the estimate is now one butterfly of
+the third stage, two ripple adds behind a twiddle register of the second
+stage, whose nets the estimate takes as long wires. The next path between
+registers, a twiddle tree of the first stage, leaves +147.6 ps. The two
+butterfly layers are a carry-propagate add each and were not split, so
+they are the next limit of the unit at 140 lanes.
+
+The coefficient read of ``bqk_cdc_bank`` alone starts at its index port,
+under the input delay of the constraints, and in the top that index comes
+from a register of the register block. Between registers the bank leaves
++401.6 ps. In an earlier run the bank select sat in the multiply stage,
+where it left 8 ps by the estimate at 14 lanes and 49 ps at 140 lanes, so
+it moved into the pre-add stage.
 
 FFT
 ---
@@ -677,12 +758,23 @@ Pipeline and latency
 
 Every pair takes one cycle for its two butterfly layers (two
 carry-propagate adds in series, the ``-j`` is a swap and a choice of add or
-subtract) and, when it has a twiddle stage, two more. The first registers
-the operands of the twiddle product, and for the ``(±1 ± j)/√2`` points it
-forms the sum or difference of I and Q on the way. The second holds the
-carry-save tree, the final add and the rounding. Points with a trivial
-twiddle pass the same two registers, so every point of a stage has the same
-latency. The radix-2 stage takes one cycle.
+subtract) and, when it has a twiddle stage, two more. In general the first
+registers the operands of the twiddle product, and for the ``(±1 ± j)/√2``
+points it forms the sum or difference of I and Q on the way. The second
+holds the carry-save tree, the final add and the rounding. Points with a
+trivial twiddle pass the same two registers, so every point of a stage has
+the same latency. The radix-2 stage takes one cycle.
+
+A general twiddle whose final add spans more than ``FFT_SPLIT_SUM = 32``
+bits (``F + SHIFT + OUT_W``, which is every twiddle stage of the inverse
+instance) is split differently. Its first cycle holds the tree and the low
+part of the final add, and its register takes the result bits below the top
+``FFT_SPLIT_W = 10``, the carry out of them, and the top 10 bits of both
+tree rows. The second cycle adds those. We split these because synthesis
+builds the final add as a ripple chain while the clock allows, and with the
+tree and a 34 to 36-bit add in one cycle the path left no margin. The forward
+instance, whose final adds span 27 to 31 bits, keeps the operand register,
+because its stages alone left +212 ps and more by the layout estimate.
 
 .. list-table::
    :header-rows: 1
