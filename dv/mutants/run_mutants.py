@@ -12,6 +12,7 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 TABLE = HERE / "mutants.tsv"
+PROOFS = HERE
 RUNNER = ROOT / "dv" / "run_suites.py"
 sys.path.insert(0, str(RUNNER.parent))
 from run_suites import Slots  # noqa: E402
@@ -118,7 +119,7 @@ def run_one(row, options):
 # A survivor with its own equivalence check (ID.eqy) is proved equal to the
 # RTL by eqy, with {gold} and {gate} standing for the two rtl folders.
 def survived(row, rtl_copy, work):
-    template = HERE / f"{row['id']}.eqy"
+    template = PROOFS / f"{row['id']}.eqy"
     if not template.is_file():
         return "survived"
     if shutil.which("eqy") is None:
@@ -138,7 +139,10 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=900.0)
     parser.add_argument("--only", default=os.environ.get("MUTANTS", ""), help="comma-separated ids")
+    parser.add_argument("--proofs", type=Path, default=HERE, help="folder of the ID.eqy proofs")
     options = parser.parse_args()
+    global PROOFS
+    PROOFS = options.proofs.resolve()
     options.build = options.build.resolve()
 
     try:
