@@ -13,6 +13,9 @@ LINT_CONFIGS ?= LANES=14 LANES=140 LANES=14,LOW_CSPR=1 LANES=140,LOW_CSPR=1 \
 	LANES=14,CDC=1 LANES=140,CDC=1 LANES=14,LOW_CSPR=1,CDC=1 LANES=140,LOW_CSPR=1,CDC=1
 LOW_CSPR_FILE_LIST ?= rtl/bqk_lowcspr.f
 SYNTH_LANES ?= 140
+# The timing build aims at 98 % of the period, so that the layout estimate
+# keeps about 50 ps of margin.
+SYNTH_AIM ?= 0.98
 PNR_LANES ?= 14
 
 TOOLS_DIR := tools
@@ -42,6 +45,8 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP)
 SLANG_LINT = slang --top $(TOP) -Wextra -Werror -q
 
 comma := ,
+empty :=
+space := $(empty) $(empty)
 config_name = $(subst =,-,$(subst $(comma),_,$(1)))
 config_words = $(subst $(comma), ,$(1))
 config_file_list = $(if $(filter LOW_CSPR=1,$(call config_words,$(1))),$(LOW_CSPR_FILE_LIST),$(FILE_LIST))
@@ -124,6 +129,15 @@ floor-sweep:
 mutants: check-tools
 	$(SIM_ENV) $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants \
 	  -j $(JOBS) --timeout $(SUITE_TIMEOUT)
+
+# Proofs of waived rows that take too long for ci (M026 took 19 minutes on
+# the retimed demapper). In ci such a row counts as waived on its reason.
+SLOW_PROOF_MUTANTS = $(basename $(notdir $(wildcard dv/mutants/slow/*.eqy)))
+.PHONY: mutants-slow
+mutants-slow: check-tools
+	$(SIM_ENV) $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants-slow \
+	  -j $(JOBS) --timeout $(SUITE_TIMEOUT) --proofs dv/mutants/slow \
+	  --only $(subst $(space),$(comma),$(SLOW_PROOF_MUTANTS))
 
 # COVERAGE
 # Coverage runs every 14-lane suite of both builds on Verilator, where the
@@ -213,6 +227,10 @@ VARIANT_FILE_LIST_2sps = $(FILE_LIST)
 VARIANT_PARAMETERS_2sps =
 VARIANT_FILE_LIST_lowcspr = $(LOW_CSPR_FILE_LIST)
 VARIANT_PARAMETERS_lowcspr = LOW_CSPR=1
+VARIANT_FILE_LIST_2sps_cdc = $(FILE_LIST)
+VARIANT_PARAMETERS_2sps_cdc = CDC=1
+VARIANT_FILE_LIST_lowcspr_cdc = $(LOW_CSPR_FILE_LIST)
+VARIANT_PARAMETERS_lowcspr_cdc = LOW_CSPR=1 CDC=1
 VARIANT_FILE_LIST = $(VARIANT_FILE_LIST_$(BUILD_VARIANT))
 VARIANT_PARAMETERS = $(VARIANT_PARAMETERS_$(BUILD_VARIANT))
 VARIANT_SOURCES = $(shell grep -v -e '^[[:space:]]*//' -e '^[[:space:]]*$$' $(VARIANT_FILE_LIST) 2> /dev/null)
@@ -228,7 +246,7 @@ PNR_RESULTS = $(PNR_BUILD)/results/asap7/$(PNR_NICKNAME)/base
 .PHONY: check-variant equiv gatesim
 
 check-variant:
-	@test -n "$(VARIANT_FILE_LIST)" || { echo "error: BUILD_VARIANT must be 2sps or lowcspr"; exit 1; }
+	@test -n "$(VARIANT_FILE_LIST)" || { echo "error: BUILD_VARIANT must be 2sps, lowcspr, 2sps_cdc or lowcspr_cdc"; exit 1; }
 	@test -f $(VARIANT_FILE_LIST) || { echo "error: $(VARIANT_FILE_LIST) is missing"; exit 1; }
 
 # The layout build also keeps the stages of synthesis for the equivalence
@@ -244,6 +262,7 @@ $(SYNTH_BUILD)/lanes%/$(TOP).v: $(VARIANT_SOURCES) syn/bqk.sdc $(TOOLS_DIR)/synt
 	@mkdir -p $(@D)
 	$(SYNTH_SETTINGS) SYNTH_PARAMETERS="LANES=$* $(VARIANT_PARAMETERS)" \
 	$(if $(filter $(PNR_LANES),$*),SYNTH_STAGES=$(@D)/stages) \
+	$(if $(filter $(SYNTH_LANES),$*),SYNTH_AIM=$(SYNTH_AIM)) \
 	$(SYNTH_RUN) > $(@D)/synth.log 2>&1 || { tail -n 40 $(@D)/synth.log; rm -f $@; exit 1; }
 
 $(SYNTH_BUILD)/units_lanes%/$(TOP).v: $(VARIANT_SOURCES) syn/bqk.sdc $(TOOLS_DIR)/synth.tcl | check-variant check-tools
