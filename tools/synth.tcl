@@ -12,6 +12,7 @@ set lib_files $::env(SYNTH_LIBS)
 set dont_use $::env(SYNTH_DONT_USE)
 set keep_units [expr {[info exists ::env(SYNTH_KEEP_UNITS)] ? $::env(SYNTH_KEEP_UNITS) : ""}]
 set stages_dir [expr {[info exists ::env(SYNTH_STAGES)] ? $::env(SYNTH_STAGES) : ""}]
+set aim [expr {[info exists ::env(SYNTH_AIM)] ? $::env(SYNTH_AIM) : ""}]
 
 # LIBRARIES
 foreach lib $lib_files {
@@ -50,6 +51,12 @@ set_design_rules -same_polarity
 set_reset_inputs i_rst_n
 set_thread_count $threads
 read_sdc $sdc_file
+
+# An aim below 1 builds for that share of the period, and the slacks are
+# still reported against the full period.
+if {$aim ne ""} {
+  set_layout_estimate -figures [list aim $aim]
+}
 
 # The stages and the reference are written for the equivalence check.
 if {$stages_dir ne ""} {
