@@ -56,8 +56,8 @@ config_file_list = $(if $(filter LOW_CSPR=1,$(call config_words,$(1))),$(LOW_CSP
 # The checks of ci run in one make -j$(JOBS), longest first. The runners
 # take a token of make's jobserver for each simulation, so that no more than
 # JOBS of them run at once. The apply tag's proofs are named first, because
-# reading the low-CSPR top for its proof is the longest single job of ci.
-CI_CHECKS = formal-tag-lowcspr formal-tag-prove test coverage formal mutants lint elab
+# the low-CSPR proofs, which read the whole top, are the longest single jobs of ci.
+CI_CHECKS = formal-tag-lowcspr formal-cdc_tag-lowcspr formal-tag-prove formal-cdc_tag-prove test coverage formal mutants lint elab
 
 ci:
 	$(MAKE) -j$(JOBS) --keep-going --output-sync=target --no-print-directory $(CI_CHECKS)
@@ -171,13 +171,17 @@ coverage: check-file-list
 # assertions in a random simulation of the same harness. The tag harness
 # holds the whole top of each build, and takes minutes to read, so it
 # has no cover run. Its simulation counts the tags that return instead.
-FORMAL_UNITS = out regs tag
+# The compensator's bank select is proved on the unit alone at 8, 64 and 256
+# points and through the top of each compensated build at 14 lanes.
+FORMAL_UNITS = out regs tag cdc_tag
 FORMAL_TASKS_out = prove cover
 FORMAL_TASKS_regs = prove cover
 FORMAL_TASKS_tag = prove lowcspr
+FORMAL_TASKS_cdc_tag = unit unit14 unit140 cover prove lowcspr
 FORMAL_RANDOM_out = bqk_out
 FORMAL_RANDOM_regs = bqk_regs
 FORMAL_RANDOM_tag = bqk_top
+FORMAL_RANDOM_cdc_tag = bqk_top
 FORMAL_SEED ?= 41
 FORMAL_BUILD = $(BUILD)/formal
 FORMAL_PROOFS = $(foreach unit,$(FORMAL_UNITS),$(foreach task,$(FORMAL_TASKS_$(unit)),formal-$(unit)-$(task)))

@@ -1,0 +1,59 @@
+rtl/bqk_pkg.sv
+rtl/bqk_lms_pkg.sv
+rtl/bqk_cdc_pkg.sv
+rtl/bqk_ram_1r1w.sv
+rtl/bqk_rf_macro_model.sv
+rtl/bqk_regs_counters.sv
+rtl/bqk_regs_shadow.sv
+rtl/bqk_regs.sv
+rtl/bqk_agc.sv
+rtl/bqk_ingress.sv
+rtl/bqk_halfband_lane.sv
+rtl/bqk_interp.sv
+rtl/bqk_decim.sv
+rtl/bqk_log_table.sv
+rtl/bqk_log.sv
+rtl/bqk_hilbert_lane.sv
+rtl/bqk_hilbert.sv
+rtl/bqk_exp_table.sv
+rtl/bqk_sincos_table.sv
+rtl/bqk_sincos.sv
+rtl/bqk_field.sv
+rtl/bqk_carrier.sv
+rtl/bqk_nco.sv
+rtl/bqk_tap_bank.sv
+rtl/bqk_ffe_symbol.sv
+rtl/bqk_ffe.sv
+rtl/bqk_cpr_sin_table.sv
+rtl/bqk_cpr.sv
+rtl/bqk_lms_rings.sv
+rtl/bqk_lms_error.sv
+rtl/bqk_lms_gradient.sv
+rtl/bqk_lms_power.sv
+rtl/bqk_lms_block_power.sv
+rtl/bqk_lms_moments.sv
+rtl/bqk_lms_mode.sv
+rtl/bqk_lms_guard.sv
+rtl/bqk_lms.sv
+rtl/bqk_mse_log_table.sv
+rtl/bqk_mse_recip_table.sv
+rtl/bqk_mse.sv
+rtl/bqk_demap_region_table.sv
+rtl/bqk_demap.sv
+rtl/bqk_out_fifo.sv
+rtl/bqk_out.sv
+rtl/bqk_fft_product.sv
+rtl/bqk_fft_twiddle.sv
+rtl/bqk_fft_butterfly.sv
+rtl/bqk_fft_stage.sv
+rtl/bqk_fft.sv
+rtl/bqk_cdc_product.sv
+rtl/bqk_cdc_bank.sv
+rtl/bqk_cdc.sv
+rtl/bqk_top.sv
+dv/formal/bqk_cdc_tag_check.sv
+dv/formal/bqk_cdc_tag_link_check.sv
+dv/formal/bqk_cdc_tag_keep_check.sv
+dv/formal/bqk_cdc_tag_coef_check.sv
+dv/formal/bqk_cdc_tag_formal.sv
+dv/formal/bqk_cdc_tag_formal_tb.sv
