@@ -213,3 +213,97 @@ async def test_soft_reset_in_loop(dut):
         await env.write(rm.CTRL, 0)
     await env.cycles(60)
     await finish(env)
+
+
+# NEAR FULL SCALE
+# The upper clamp of rho cannot act. An FFE output within its 12 bits has a
+# block power of at most 512 and a ring error of at most FULL_SCALE_RHO
+# (found over every power and every ring interval), so the probe only counts
+# the clamp, and the test aims at that bound instead.
+RHO_LIMIT = (1 << 17) - 1
+R_LIMIT = 1 << 13  # sat14 of the RD factor r
+FULL_SCALE_RHO = 26_224
+
+
+class RingProbe:
+    """Counts, per radius-directed block of the model, the ring errors that
+    reach the upper clamp of rho and the factors r that saturate. It wraps
+    the model's RD error for the length of one test."""
+
+    def __init__(self):
+        self.blocks = 0
+        self.rho_max = 0
+        self.power_max = 0
+        self.power_last = 0
+        self.clamp_blocks = 0
+        self.r_high_blocks = [0, 0]  # by DEMAP_CTRL.QAM64
+        self.r_low_blocks = [0, 0]
+        self.e_sat_blocks = 0
+        self.original = eq.lms_rd_error
+        eq.lms_rd_error = self.rd_error
+
+    def rd_error(self, a, b, qam64, power_n, offset=0):
+        s = a * a + b * b
+        rho = (eq.nearest_ring(s, qam64, power_n) - s + 64) >> 7
+        rho = np.maximum(rho, -((power_n * eq.LMS_RING_FLOOR + (1 << 18)) >> 19))
+        common = ((eq.LMS_ES[qam64] << 14) - power_n) >> eq.LMS_COMMON_SHIFT
+        r = np.minimum(rho, RHO_LIMIT) + common - offset
+        e_i, e_q = self.original(a, b, qam64, power_n, offset)
+        self.blocks += 1
+        self.rho_max = max(self.rho_max, int(rho.max()))
+        self.power_max = max(self.power_max, int(power_n))
+        self.power_last = int(power_n)
+        self.clamp_blocks += int(np.any(rho > RHO_LIMIT))
+        self.r_high_blocks[qam64] += int(np.any(r >= R_LIMIT))
+        self.r_low_blocks[qam64] += int(np.any(r < -R_LIMIT))
+        rail = (1 << (eq.SOFT_W - 1))
+        self.e_sat_blocks += int(np.any(np.abs(e_i) >= rail - 1) or np.any(np.abs(e_q) >= rail - 1))
+        return e_i, e_q
+
+    def close(self):
+        eq.lms_rd_error = self.original
+
+    def summary(self):
+        return (f"{self.blocks} RD blocks, ring power up to {self.power_max / 2 ** 14:.1f}, rho up "
+                f"to {self.rho_max} (clamp {RHO_LIMIT}, reached in {self.clamp_blocks} blocks), r "
+                f"saturated high in {self.r_high_blocks} and low in {self.r_low_blocks} blocks "
+                f"(16-QAM, 64-QAM), "
+                f"errors at the rail in {self.e_sat_blocks} blocks, last ring power "
+                f"{self.power_last / 2 ** 14:.1f}")
+
+
+@cocotb.test()
+async def test_full_scale_power(dut):
+    """The FFE output near full scale in forced RD mode, from a centre tap
+    near the rail on a strong input, in both QAM orders: the ring error comes
+    within a quarter of the largest value that the output allows, r
+    saturates upward (16-QAM) and downward (both orders), and the output
+    power then falls at the largest RD step."""
+    probe = RingProbe()
+    try:
+        segment = 120 if SHORT else 500
+        env = await forced_env(dut, "full-scale power", (6 * segment + 400) * SYMBOLS,
+                               rms=1.5, channel=ISI, phase_deg=15.0, snr_db=25.0)
+        taps = np.zeros(eq.TAPS, dtype=complex)
+        taps[eq.CENTRE] = 31.9
+        taps[eq.CENTRE + 1] = 4.0 - 3.0j
+        taps[eq.CENTRE - 1] = -2.5 + 2.0j
+        await env.load_bank(1, taps)
+        await env.apply({rm.FFE_CTRL: 1, rm.LMS_CTRL: lms_ctrl(step_k=16, force=1)})
+        await env.cycles(segment)
+        full = (probe.rho_max, probe.power_max)
+        await env.apply({rm.DEMAP_CTRL: 1})
+        await env.cycles(segment)
+        await env.apply({rm.DEMAP_CTRL: 0, rm.LMS_CTRL: lms_ctrl(step_k=6, force=1)})
+        await env.cycles(4 * segment)
+        dut._log.info(f"full-scale power: first segment rho up to {full[0]}, ring power up to "
+                      f"{full[1] / 2 ** 14:.1f}; {probe.summary()}")
+        await finish(env)
+    finally:
+        probe.close()
+    assert env.model.statistics["dd_blocks"] == 0, "DD mode in forced RD"
+    assert probe.rho_max >= FULL_SCALE_RHO * 3 // 4, f"rho only reached {probe.rho_max}"
+    # r reaches its upper rail in 16-QAM only, where the ring error can reach 0.4
+    # of the power (0.29 in 64-QAM)
+    assert probe.r_high_blocks[0] and all(probe.r_low_blocks), "r did not saturate both ways"
+    assert probe.power_last < full[1] * 0.85, "the output power did not fall at the larger step"
