@@ -4,7 +4,7 @@ FILE_LIST ?= rtl/bqk_2sps.f
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 SUITE_TIMEOUT ?= 900
-TARGETS_TIMEOUT ?= 1800
+TARGETS_TIMEOUT ?= 3600
 
 # Each configuration is a comma-separated list of top-level parameters, and
 # LOW_CSPR=1 selects the low-CSPR file list. Both lists carry the compensator,

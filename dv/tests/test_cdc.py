@@ -1,4 +1,5 @@
 import os
+import time
 
 import cocotb
 import numpy as np
@@ -8,12 +9,13 @@ import numpy as np
 os.environ.setdefault("BQK_LOW_CSPR", "0")
 import test_lowcspr as top  # noqa: E402
 import test_release as release  # noqa: E402
+import test_convergence as convergence  # noqa: E402
 import test_targets as port_bench  # noqa: E402
 from model import cdc as cdc_model  # noqa: E402
 from model import cdc_response  # noqa: E402
 from model import equalizer as eq  # noqa: E402
 from model import out as out_model  # noqa: E402
-from model import recon, stimulus, targets  # noqa: E402
+from model import float_rx, recon, stimulus, targets  # noqa: E402
 from model import regs as rm  # noqa: E402
 from model.fixed import unpack_lanes  # noqa: E402
 
@@ -40,6 +42,9 @@ QUIET_LMS = top.lms_ctrl(freeze=1, force=eq.FORCE_RD)
 # bit-exact model of the other tests is too slow at that width. The 14-lane
 # suites run every test, the same measurement included.
 CI_ONLY = SHORT
+# ADC port to o_tdata with the compensator, from the design notes (section
+# Latency), by lanes and build
+NOTED_LATENCY = {(140, 0): 72, (140, 1): 82, (14, 0): 68, (14, 1): 77}
 
 
 # WHOLE-BLOCK MODEL WITH THE COMPENSATOR
@@ -696,6 +701,8 @@ async def test_throughput_latency(dut):
     link, codes = port_bench.make_codes(rng, 140_000, length_km=REACH_KM)
     word = stimulus.offset_word(link.offset_hz)
     await env.start(targets.pack_blocks(codes, LANES))
+    env.flag("mode_change", dut.u_lms.o_mode_change)
+    env.flag("lms_slip", dut.u_lms.o_slip)
     await env.apply(port_bench.base_settings(word, codes))
     await env.cycles(120)
     far = reach_bank()
@@ -731,6 +738,10 @@ async def test_throughput_latency(dut):
     await env.cycles(300)
     await swap(True, False, {}, "FFE swap on the 80 km bank")
     await env.cycles(300)
+    events.append((await env.apply({rm.LMS_CTRL: port_bench.lms_ctrl(force_mode=1)}), "force RD"))
+    await env.cycles(200)
+    events.append((await env.apply({rm.LMS_CTRL: port_bench.lms_ctrl(force_mode=2)}), "force DD"))
+    await env.cycles(200)
     events.append((await env.apply({rm.LMS_CTRL: port_bench.lms_ctrl(force_mode=1)}), "force RD"))
     await env.cycles(200)
     await swap(True, True, {rm.LMS_CTRL: port_bench.lms_ctrl()}, "FFE and CDC swap")
@@ -773,27 +784,571 @@ async def test_throughput_latency(dut):
         after = [cycle for cycle in disc_beats if cycle >= tag]
         latencies.setdefault(bank, []).append(after[0] - tag if after else None)
     specified = out_model.top_latency(LANES, LOW_CSPR) + CDC_LATENCY
+    noted = NOTED_LATENCY.get((LANES, LOW_CSPR))
     measured = sorted({value for values in latencies.values() for value in values
                        if value is not None})
+    window_flags = {name: [cycle for cycle in env.flags[name][1]
+                           if env.first_adc_cycle <= cycle < last_adc + specified]
+                    for name in ("mode_change", "lms_slip")}
     extra = [cycle for cycle in disc_beats if cycle != first_beat
              and not any(cycle - tag == specified for tag, _, _ in swaps)]
     dut._log.info(f"{beats} beats in {cycles} cycles, first beat {first_beat - env.first_adc_cycle} "
                   f"cycles after the first ADC block, {len(bubbles)} bubbles; latency by CDC "
-                  f"bank {latencies}, specified {specified}, swaps after the window {late}; "
-                  f"counters {counters}; "
+                  f"bank {latencies}, specified {specified} (design notes {noted}), swaps after "
+                  f"the window {late}; LMS mode changes at {window_flags['mode_change']}, guard "
+                  f"slips at {window_flags['lms_slip']}; counters {counters}; "
                   f"{len(events)} applies; {seconds:.1f} s wall")
     dut._log.info("events: " + "; ".join(f"{tag} {label}" for tag, label in sorted(events)))
     throughput_ok = not bubbles and beats == last_adc - first_beat
     latency_ok = measured == [specified] and all(None not in values for values in latencies.values()) \
-        and set(latencies) == {0, 1}
+        and set(latencies) == {0, 1} and noted in (None, specified)
+    mix_ok = len(window_flags["mode_change"]) >= 2 and len(window_flags["lms_slip"]) >= 1
     port_bench.record_result("cdc_throughput_latency", "bubbles after fill", len(bubbles), 0,
                              "cycles", throughput_ok)
     port_bench.record_result("cdc_throughput_latency", "ADC-to-LLR latency on both CDC banks",
-                             ",".join(map(str, measured)) or "none", f"fixed, {specified}",
-                             "cycles", latency_ok)
+                             ",".join(map(str, measured)) or "none",
+                             f"fixed, {noted if noted is not None else specified}", "cycles", latency_ok)
+    port_bench.record_result("cdc_throughput_latency", "LMS mode changes, guard slips in the window",
+                             f"{len(window_flags['mode_change'])} {len(window_flags['lms_slip'])}",
+                             ">= 2, >= 1", "-", mix_ok)
     port_bench.record_result("cdc_throughput_latency", "wall time", f"{seconds:.1f}", "-", "s", True)
     assert throughput_ok, f"{len(bubbles)} bubbles, {beats} beats"
-    assert latency_ok, f"latencies by CDC bank {latencies}, specified {specified}"
+    assert latency_ok, f"latencies by CDC bank {latencies}, model {specified}, design notes {noted}"
+    assert mix_ok, f"LMS mode changes {window_flags['mode_change']}, guard slips {window_flags['lms_slip']}"
     assert not extra, f"discontinuity beats without an FFE swap at {extra[:8]}"
     assert counters["LOST_VALID_COUNT"] == 1 and counters["DROP_COUNT"] == 0, counters
     assert counters["SLIP_COUNT"] > 0, "the guard made no slip"
+
+
+# TARGETS AT 140 LANES
+# The requirements' figures of the CDC builds, measured on the ports and
+# probes of the top against the float receiver or the model of the build
+# without the compensator. The bench of the other tests is too slow at 140
+# lanes, and the 14-lane suites are too short for these figures.
+TARGETS_ONLY = not SHORT
+CSPR_DB = port_bench.ACCURACY_CSPR_DB
+LOG_FLOOR = targets.LOG_FLOOR_RESET if LOW_CSPR else 1e-6
+# The 80 km link reaches ADC code 0 about once in 12,000 samples even at
+# 10 dB CSPR, where a float log floor of 1e-6 costs up to 0.5 dB on a span.
+# The accuracy reference therefore takes the better of both floors.
+FLOORS = {"floor 1e-6": 1e-6, "floor at LOG_FLOOR reset": targets.LOG_FLOOR_RESET}
+HILBERT_63 = ("least-squares 63", "truncated ideal 63")
+COST_BOUND_DB = 0.05
+COST_LENGTH_KM = 40.0
+ACCURACY_BLOCKS = 4000  # whole blocks of the link, more than a run takes
+COST_BLOCKS = 3400
+CONVERGENCE_BLOCKS = 3800
+RESET_RUN_BLOCKS = 1000
+OPTIMUM_RUN_BLOCKS = 1500
+STEADY_BLOCKS = 1000
+LAG_BLOCKS = 300  # the last blocks of a run, where the symbol lag is found
+MSE_WINDOW = 10
+# The signal band sits half a baud off the carrier, so the fibre also delays
+# it as a whole (about 9 samples at 80 km), which no bank centred on zero
+# removes. The float FFE therefore searches decision delays past those of the
+# release targets.
+FLOAT_DELAYS = range(8, 34)
+
+
+def cdc_unit(dut):
+    unit = dut
+    for name in UNIT_PATH:
+        unit = getattr(unit, name)
+    return unit
+
+
+def float_baseband(codes, word, fir, bins=None, floor=LOG_FLOOR):
+    """Float receiver of the build on ADC codes, with the ideal overlap-save
+    compensator of CDC_N bins when ``bins`` is given."""
+    compensator = None if bins is None else cdc_float_compensator(bins)
+    intensity = targets.float_intensity(codes)
+    if not LOW_CSPR:
+        received = float_rx.receive(intensity, word, floor=floor, fir=fir, compensator=compensator)
+    else:
+        interpolator, decimator = targets.upsampler_filters()
+        received = float_rx.receive_upsampled(intensity, word, interpolator, decimator, floor=floor,
+                                              fir=fir, compensator=compensator)
+    # The compensated sequence is moved back by CDC_DELAY, so that the float
+    # FFE finds its symbols at the decision delays of the release targets.
+    # The sequence is periodic, so nothing is lost.
+    if bins is None:
+        return received["baseband"]
+    return np.roll(received["baseband"], -CDC_DELAY)
+
+
+def cdc_float_compensator(bins):
+    return float_rx.Compensator(bins, LANES, CDC_DELAY)
+
+
+def bank_values(coef_i, coef_q):
+    return (np.asarray(coef_i) + 1j * np.asarray(coef_q)) / cdc_model.COEF_ONE
+
+
+def sampled_link(rng, symbols, **options):
+    """A link at a random sampling phase of up to two samples, as the
+    convergence target takes it."""
+    sampling_phase = float(rng.uniform(0.0, 2.0))
+    config = stimulus.LinkConfig(**options)
+    link = stimulus.make_link(rng, symbols, config)
+    delayed = targets.fractional_delay(link.intensity, sampling_phase)
+    codes = stimulus.quantize(delayed, config.adc_scale, config.dark_level)
+    return link, codes, sampling_phase
+
+
+async def port_load_cdc(env, bank, coef_i, coef_q):
+    """A whole compensator bank through CDC_INDEX and CDC_DATA."""
+    await env.wait_not_busy()
+    await env.write(rm.CDC_INDEX, bank << 8)
+    for word in cdc_response.words(coef_i, coef_q):
+        await env.write(rm.CDC_DATA, word)
+
+
+def probed_blocks(records_i, records_q):
+    """Probe records of a field port as {cycle: complex samples in LSB}."""
+    samples_i = targets.unpack_words([word for _, word in records_i], LANES, cdc_model.FIELD_W)
+    samples_q = targets.unpack_words([word for _, word in records_q], LANES, cdc_model.FIELD_W)
+    return {cycle: block for (cycle, _), block in zip(records_i, samples_i + 1j * samples_q)}
+
+
+async def compensator_alignment(env, baseband, blocks=24, delay_check=False):
+    """Offset, gain and error in dB of the compensator output (the FFE input)
+    against a float baseband, as measure_alignment of the release targets.
+    With ``delay_check`` the output must also be the input delayed by exactly
+    CDC_DELAY samples at the unit's latency, as the reset bank gives."""
+    unit = cdc_unit(env.dut)
+    if delay_check:
+        env.probe("cdc_in_i", unit.i_i, unit.i_valid)
+        env.probe("cdc_in_q", unit.i_q, unit.i_valid)
+        await env.cycles(CDC_LATENCY + 1)
+    env.probe("cdc_i", unit.o_i, unit.o_valid)
+    env.probe("cdc_q", unit.o_q, unit.o_valid)
+    await env.cycles(blocks + 2)
+    output = probed_blocks(env.stop_probe("cdc_i"), env.stop_probe("cdc_q"))
+    cycles = sorted(output)
+    assert cycles and cycles[-1] - cycles[0] == len(cycles) - 1, "compensator blocks not consecutive"
+    if delay_check:
+        given = probed_blocks(env.stop_probe("cdc_in_i"), env.stop_probe("cdc_in_q"))
+        compared = [cycle for cycle in cycles if {cycle - CDC_LATENCY - 1, cycle - CDC_LATENCY} <= set(given)]
+        wrong = [cycle for cycle in compared if not np.array_equal(
+            output[cycle], np.concatenate([given[cycle - CDC_LATENCY - 1], given[cycle - CDC_LATENCY]])
+            [LANES - CDC_DELAY:2 * LANES - CDC_DELAY])]
+        env.log(f"reset bank: {len(compared)} output blocks against the input {CDC_DELAY} samples "
+                f"earlier, {len(wrong)} differ")
+        assert len(compared) >= blocks - 2 and not wrong, \
+            f"reset bank output is not the input delayed by CDC_DELAY: {len(compared)} blocks, " \
+            f"wrong {wrong[:4]}"
+    samples = np.concatenate([output[cycle] for cycle in cycles]) / targets.FIELD_SCALE
+    offset, gain = targets.find_lag(samples, baseband)
+    error = float_rx.error_db(samples, gain * baseband[offset:offset + samples.size])
+    env.log(f"compensator output offset {offset}, gain {abs(gain):.3f} at "
+            f"{np.degrees(np.angle(gain)):.1f} deg, error against float {error:.1f} dB")
+    return offset, gain, error
+
+
+def soft_snr(soft, symbols, basebands, trained):
+    """Output SNR of soft symbols and of each float receiver on the same
+    symbols, after the best complex gain."""
+    lag, _ = targets.find_lag(soft[:4000], symbols)
+    reference = symbols[lag:lag + soft.size]
+    floats = {}
+    for name, baseband in basebands.items():
+        _, delay, taps = trained[name]
+        floats[name] = targets.gain_snr_db(
+            targets.window_matrix(baseband, lag, soft.size, delay) @ taps, reference)
+    return targets.gain_snr_db(soft, reference), floats
+
+
+async def port_soft(env, cycles):
+    """Phase tracker output over ``cycles`` cycles, flattened."""
+    dut = env.dut
+    env.probe("z_i", dut.u_cpr.o_z_i, dut.u_cpr.o_valid)
+    env.probe("z_q", dut.u_cpr.o_z_q, dut.u_cpr.o_valid)
+    await env.cycles(cycles)
+    block_cycles, z = port_bench.cpr_symbols(env.stop_probe("z_i"), env.stop_probe("z_q"))
+    assert block_cycles.size and np.all(np.diff(block_cycles) == 1), "phase tracker output not continuous"
+    return z.ravel()
+
+
+def common_snr(first, second, symbols):
+    """Output SNR of two soft streams on the symbols that both hold."""
+    first_lag, _ = targets.find_lag(first[:4000], symbols)
+    second_lag, _ = targets.find_lag(second[:4000], symbols)
+    start = max(first_lag, second_lag)
+    stop = min(first_lag + first.size, second_lag + second.size)
+    assert stop - start > first.size // 2, f"runs share only {stop - start} symbols"
+    reference = symbols[start:stop]
+    return (targets.gain_snr_db(first[start - first_lag:stop - first_lag], reference),
+            targets.gain_snr_db(second[start - second_lag:stop - second_lag], reference), stop - start)
+
+
+async def port_registers(env):
+    return (await env.read(rm.MSE), await env.read(rm.SNR_DB), await env.read(rm.STATUS))
+
+
+# ACCURACY ON THE 80 KM LINK
+@cocotb.test(skip=TARGETS_ONLY)
+async def test_accuracy_80km(dut):
+    """16-QAM at 20 dB SNR on the 80 km link, CSPR 10 dB (6 dB in the
+    low-CSPR build), the bank for 80 km in use: output SNR within 0.5 dB of
+    the float receiver with the ideal overlap-save compensator of the same
+    CDC_N and H, a 63-tap Hilbert FIR, the upsampler's tap counts and a
+    25-tap T/2 FFE, measured as the release accuracy target."""
+    assert CDC == 1, f"the compensator tests need a CDC = 1 build, the suite passes CDC = {CDC}"
+    rng = np.random.default_rng(SEED + 11)
+    env = port_bench.TopEnv(dut, "accuracy on the 80 km link")
+    link, codes = port_bench.make_codes(rng, ACCURACY_BLOCKS * LANES // 2, cspr_db=CSPR_DB, snr_db=20.0,
+                                        length_km=REACH_KM)
+    word = stimulus.offset_word(link.offset_hz)
+    coef_i, coef_q = reach_bank()
+    bins = bank_values(coef_i, coef_q)
+    firs = dict(targets.hilbert_firs())
+    firs["scipy.signal.hilbert"] = None
+
+    await env.start(targets.pack_blocks(codes, LANES))
+    await env.apply(port_bench.base_settings(word, codes))
+    await port_load_cdc(env, 1, coef_i, coef_q)
+    await env.apply({rm.CDC_CTRL: 1})
+    await env.wait_not_busy()
+    assert await env.read(rm.STATUS) & rm.STATUS_CDC_BANK, "STATUS.CDC_BANK did not follow CDC_CTRL"
+    await env.cycles(120)
+
+    # float receivers on the same codes, the reference ones with the same H
+    basebands = {}
+    references = []
+    for fir_name in HILBERT_63:
+        for floor_name, floor in FLOORS.items():
+            key = f"{fir_name}, H for {REACH_KM:.0f} km, {floor_name}"
+            basebands[key] = float_baseband(codes, word, firs[fir_name], bins, floor)
+            references.append(key)
+    basebands[f"scipy.signal.hilbert, H for {REACH_KM:.0f} km"] = float_baseband(
+        codes, word, firs["scipy.signal.hilbert"], bins)
+    unquantized = cdc_response.bank_bins(LANES, REACH_KM)
+    basebands["least-squares 63, H before quantization"] = float_baseband(
+        codes, word, firs["least-squares 63"], unquantized)
+    basebands["least-squares 63, no compensator"] = float_baseband(codes, word, firs["least-squares 63"])
+    trained = {name: targets.best_float_ffe(baseband, link.symbols, 100, 60_000, delays=FLOAT_DELAYS)
+               for name, baseband in basebands.items()}
+    reference_name = max(references, key=lambda name: trained[name][0])
+    offset, gain, field_error = await compensator_alignment(env, basebands[reference_name])
+    _, delay, taps = trained[reference_name]
+    dut_taps, p = port_bench.float_taps_for_dut(taps, delay, gain, offset)
+    await env.load_bank(1, dut_taps, p)
+
+    async def measure(cycles):
+        soft = await port_soft(env, cycles)
+        fixed, floats = soft_snr(soft, link.symbols, basebands, trained)
+        return fixed, floats, soft.size, await port_registers(env)
+
+    await env.apply({rm.FFE_CTRL: 1, rm.CARRIER_CTRL: 0x60, rm.LMS_CTRL: port_bench.lms_ctrl(freeze=1)})
+    await env.cycles(500)
+    frozen = await measure(600)
+    await env.apply({rm.LMS_CTRL: port_bench.lms_ctrl()})
+    await env.cycles(700)
+    adapting = await measure(1000)
+    seconds = env.finish()
+
+    name = "cdc_accuracy_80km"
+    build = "low-CSPR" if LOW_CSPR else "2-sps"
+    port_bench.record_result(name, "link", f"{build} with CDC, 16-QAM {REACH_KM:.0f} km CSPR "
+                             f"{CSPR_DB:.0f} dB SNR 20 dB roll-off 0.1, bank for {REACH_KM:.0f} km, "
+                             f"mean |H|^2 {cdc_response.mean_power(coef_i, coef_q):.4f}", "-", "-", True)
+    passed = False
+    for label, (fixed, floats, count, registers) in (("LMS frozen at float taps", frozen),
+                                                     ("LMS adapting", adapting)):
+        mse_register, snr_register, status = registers
+        reference = max(floats[key] for key in references)
+        difference = reference - fixed
+        env.log(f"{label}: fixed-point SNR {fixed:.2f} dB over {count} symbols; float "
+                + ", ".join(f"{key} {value:.2f} dB" for key, value in floats.items())
+                + f"; MSE register 0x{mse_register:04x}, SNR_DB {snr_register / 256:.2f} dB, "
+                f"DD mode {bool(status & rm.STATUS_DD_MODE)}")
+        port_bench.record_result(name, f"fixed-point output SNR, {label}", f"{fixed:.2f}", "-", "dB", True)
+        for key, value in floats.items():
+            port_bench.record_result(name, f"float SNR, {key}, {label}", f"{value:.2f}", "-", "dB", True)
+        ok = difference <= port_bench.ACCURACY_BOUND_DB
+        port_bench.record_result(name, f"best float (63 taps, same H, either floor) minus fixed, {label}",
+                                 f"{difference:.2f}", f"<= {port_bench.ACCURACY_BOUND_DB}", "dB", ok)
+        if label == "LMS adapting":
+            passed = ok
+    port_bench.record_result(name, "FFE taps and alignment from", reference_name, "-", "-", True)
+    port_bench.record_result(name, "compensator output error against float, same H",
+                             f"{field_error:.1f}", "-", "dB", True)
+    port_bench.record_result(name, "wall time", f"{seconds:.1f}", "-", "s", True)
+    env.log(f"{seconds:.1f} s wall")
+    assert passed, f"fixed point {adapting[0]:.2f} dB against float {adapting[1]}"
+
+
+# COST OF THE COMPENSATOR STAGE
+def model_soft(bench, cycles):
+    """Phase tracker output of the model over ``cycles`` cycles, flattened."""
+    bench.records = []
+    bench.cycles(cycles)
+    records, bench.records = bench.records, None
+    block_cycles = np.array([record[0] for record in records])
+    assert block_cycles.size and np.all(np.diff(block_cycles) == 1), \
+        "model phase tracker output not continuous"
+    return np.concatenate([record[2] for record in records])
+
+
+def model_registers(bench):
+    return tuple(bench.transfer(False, address) for address in (rm.MSE, rm.SNR_DB, rm.STATUS))
+
+
+def release_model_run(codes, word, baseband, taps, p):
+    """The register sequence of test_compensator_cost on the bit-exact model
+    of the build without the compensator, with the same FFE taps and window
+    phase; returns the soft symbols with the LMS frozen and adapting, the
+    register reads after each, and the model's own alignment."""
+    bench = convergence.ModelBench(LANES, LOW_CSPR, codes)
+    for _ in range(5):
+        bench.tick(rst_n=0)
+    bench.valid = 1
+    bench.apply(port_bench.base_settings(word, codes))
+    bench.cycles(120 + CDC_LATENCY + 1)
+    offset, gain = bench.alignment(baseband)
+    bench.cycles(2)
+    bench.load_bank(1, taps, p)
+    bench.apply({rm.FFE_CTRL: 1, rm.CARRIER_CTRL: 0x60, rm.LMS_CTRL: port_bench.lms_ctrl(freeze=1)})
+    bench.cycles(500)
+    frozen = model_soft(bench, 600)
+    frozen_registers = model_registers(bench)
+    bench.apply({rm.LMS_CTRL: port_bench.lms_ctrl()})
+    bench.cycles(700)
+    adapting = model_soft(bench, 1000)
+    return frozen, adapting, frozen_registers, model_registers(bench), offset, gain
+
+
+@cocotb.test(skip=TARGETS_ONLY)
+async def test_compensator_cost(dut):
+    """40 km reference link of the build (16-QAM, CSPR 10 dB or 6 dB, 20 dB
+    SNR, a random sampling phase) through the reset bank: the output SNR of
+    the CDC build within 0.05 dB of the build without the compensator on the
+    same codes and register sequence, with the LMS frozen at float taps and
+    adapting. The CDC = 0 figures come from the bit-exact model of that
+    build."""
+    assert CDC == 1, f"the compensator tests need a CDC = 1 build, the suite passes CDC = {CDC}"
+    rng = np.random.default_rng(SEED + 12)
+    link, codes, sampling_phase = sampled_link(rng, COST_BLOCKS * LANES // 2, order=16, cspr_db=CSPR_DB,
+                                               snr_db=20.0, rolloff=0.1, length_km=COST_LENGTH_KM)
+    word = stimulus.offset_word(link.offset_hz)
+    fir = targets.hilbert_firs()["least-squares 63"]
+    basebands = {"least-squares 63": float_baseband(codes, word, fir)}
+    trained = {name: targets.best_float_ffe(baseband, link.symbols, 100, 60_000, delays=FLOAT_DELAYS)
+               for name, baseband in basebands.items()}
+    _, delay, taps = trained["least-squares 63"]
+
+    env = port_bench.TopEnv(dut, "cost of the compensator stage")
+    await env.start(targets.pack_blocks(codes, LANES))
+    await env.apply(port_bench.base_settings(word, codes))
+    await env.cycles(120)
+    offset, gain, field_error = await compensator_alignment(env, basebands["least-squares 63"],
+                                                            delay_check=True)
+    dut_taps, p = port_bench.float_taps_for_dut(taps, delay, gain, offset)
+    await env.load_bank(1, dut_taps, p)
+    await env.apply({rm.FFE_CTRL: 1, rm.CARRIER_CTRL: 0x60, rm.LMS_CTRL: port_bench.lms_ctrl(freeze=1)})
+    await env.cycles(500)
+    frozen = await port_soft(env, 600)
+    frozen_registers = await port_registers(env)
+    await env.apply({rm.LMS_CTRL: port_bench.lms_ctrl()})
+    await env.cycles(700)
+    adapting = await port_soft(env, 1000)
+    adapting_registers = await port_registers(env)
+    build_word = await env.read(rm.BUILD)
+    seconds = env.finish()
+    assert build_word & rm.BUILD_CDC and not frozen_registers[2] & rm.STATUS_CDC_BANK, \
+        f"BUILD 0x{build_word:08x}, STATUS 0x{frozen_registers[2]:02x}: not a CDC build on its reset bank"
+
+    started = time.monotonic()
+    model = release_model_run(codes, word, basebands["least-squares 63"], dut_taps, p)
+    model_seconds = time.monotonic() - started
+
+    name = "cdc_cost"
+    build = "low-CSPR" if LOW_CSPR else "2-sps"
+    port_bench.record_result(name, "link", f"{build} with CDC, reset bank, 16-QAM {COST_LENGTH_KM:.0f} km "
+                             f"CSPR {CSPR_DB:.0f} dB SNR 20 dB roll-off 0.1 sampling phase "
+                             f"{sampling_phase:.3f}", "-", "-", True)
+    port_bench.record_result(name, "CDC = 0 figures from", "bit-exact model of the CDC = 0 build, same "
+                             "codes and register sequence", "-", "-", True)
+    # The CDC build's stream is CDC_DELAY samples and the unit's latency
+    # behind the model's, so the two runs are compared on the symbols that
+    # both measured, where the noise is the same.
+    passed = True
+    for label, seen, expected, registers, model_registers_read in (
+            ("LMS frozen at float taps", frozen, model[0], frozen_registers, model[2]),
+            ("LMS adapting", adapting, model[1], adapting_registers, model[3])):
+        fixed, floats = soft_snr(seen, link.symbols, basebands, trained)
+        release_snr, release_floats = soft_snr(expected, link.symbols, basebands, trained)
+        common_fixed, common_release, common = common_snr(seen, expected, link.symbols)
+        cost = common_release - common_fixed
+        ok = cost <= COST_BOUND_DB
+        passed = passed and ok
+        dd_modes = [bool(status & rm.STATUS_DD_MODE) for status in (registers[2], model_registers_read[2])]
+        env.log(f"{label}: on the {common} symbols that both measured, output SNR {common_fixed:.3f} dB "
+                f"with the compensator and {common_release:.3f} dB in the model of the CDC = 0 build; "
+                f"on all {seen.size} symbols of each run {fixed:.3f} and {release_snr:.3f} dB, float "
+                f"{floats['least-squares 63']:.3f} and {release_floats['least-squares 63']:.3f} dB; MSE "
+                f"register 0x{registers[0]:04x} and 0x{model_registers_read[0]:04x}, DD mode {dd_modes}")
+        port_bench.record_result(name, f"output SNR on common symbols, CDC = 1 and CDC = 0 model, {label}",
+                                 f"{common_fixed:.3f} {common_release:.3f}", "-", "dB", True)
+        port_bench.record_result(name, f"symbols in common, {label}", common, "-", "symbols", True)
+        port_bench.record_result(name, f"output SNR on each run's own symbols, CDC = 1 and CDC = 0 model, "
+                                 f"{label}", f"{fixed:.3f} {release_snr:.3f}", "-", "dB", True)
+        port_bench.record_result(name, f"float SNR, least-squares 63, on the same symbols, {label}",
+                                 f"{floats['least-squares 63']:.3f} {release_floats['least-squares 63']:.3f}",
+                                 "-", "dB", True)
+        port_bench.record_result(name, f"CDC = 0 minus CDC = 1 on common symbols, {label}", f"{cost:.3f}",
+                                 f"<= {COST_BOUND_DB}", "dB", ok)
+    np.savez("cdc_cost.npz", frozen=frozen, adapting=adapting, model_frozen=model[0],
+             model_adapting=model[1])
+    port_bench.record_result(name, "compensator output error against float", f"{field_error:.1f}", "-",
+                             "dB", True)
+    port_bench.record_result(name, "alignment offset and gain, CDC = 1 and CDC = 0 model",
+                             f"{offset} {abs(gain):.3f}, {model[4]} {abs(model[5]):.3f}", "-", "samples, -",
+                             True)
+    port_bench.record_result(name, "FFE window phase p of both runs", p, "-", "-", True)
+    port_bench.record_result(name, "wall time, simulator and model", f"{seconds:.1f} {model_seconds:.1f}",
+                             "-", "s", True)
+    env.log(f"{seconds:.1f} s wall, model {model_seconds:.1f} s")
+    assert passed, "the compensator stage costs more than 0.05 dB of output SNR"
+
+
+# CONVERGENCE BEHIND THE 80 KM BANK
+def run_mse(z, symbols):
+    """Output MSE per block, with the symbol lag and gain found on the last
+    LAG_BLOCKS blocks of the run."""
+    soft = z.ravel()
+    tail = soft[-LAG_BLOCKS * z.shape[1]:]
+    lag, fit = targets.find_lag(tail[:6000], symbols)
+    lag -= soft.size - tail.size
+    reference = np.sqrt(10.0) * symbols[lag:lag + soft.size].reshape(z.shape)
+    return targets.data_mse(z, reference), lag, fit
+
+
+def convergence_figures(z, optimum_z, symbols):
+    """The convergence figures of the requirement, counted from the first
+    block of the run, against the steady state of the run from the
+    least-squares taps."""
+    mse, _, fit = run_mse(z, symbols)
+    optimum_mse, _, optimum_fit = run_mse(optimum_z, symbols)
+    optimum = np.mean(optimum_mse[-STEADY_BLOCKS:])
+    smooth = np.convolve(mse, np.ones(MSE_WINDOW) / MSE_WINDOW, mode="valid")  # entry i ends at i + 9
+    limit = optimum * 10 ** (convergence.CONVERGENCE_BOUND_DB / 10)
+    last_block = convergence.CONVERGENCE_SYMBOLS // z.shape[1] - 1  # last block that ends by then
+    at_target = smooth[last_block - MSE_WINDOW + 1]
+    reached = np.nonzero(smooth <= limit)[0]
+    above = np.nonzero(smooth > limit)[0]
+    return {
+        "start_db": targets.db(np.mean(mse[:MSE_WINDOW])),
+        "optimum_db": targets.db(optimum),
+        "optimum_start_db": targets.db(np.mean(optimum_mse[:MSE_WINDOW])),
+        "target_db": targets.db(at_target),
+        "above_db": targets.db(at_target / optimum),
+        "first_symbols": (int(reached[0]) + MSE_WINDOW) * z.shape[1] if reached.size else None,
+        "settled_symbols": ((int(above[-1]) + 1 + MSE_WINDOW) * z.shape[1] if above.size
+                            else MSE_WINDOW * z.shape[1]),
+        "end_db": targets.db(np.mean(mse[-100:])),
+        "trace_db": [targets.db(np.mean(mse[first:first + 100])) for first in range(0, mse.size, 100)],
+        "gain": abs(fit) / np.sqrt(10.0),
+        "optimum_gain": abs(optimum_fit) / np.sqrt(10.0),
+        "passed": bool(at_target <= limit),
+    }
+
+
+@cocotb.test(skip=TARGETS_ONLY)
+async def test_convergence_80km(dut):
+    """80 km link of the build (16-QAM, CSPR 10 dB or 6 dB, 20 dB SNR, a
+    random sampling phase) behind the bank for 80 km, the FFE at its reset
+    taps and the LMS at 2^-10 from the tagged block on: the output MSE over
+    the blocks just before symbol 30,000 within 1 dB of the steady state
+    that the LMS holds from the least-squares float taps of the same link."""
+    assert CDC == 1, f"the compensator tests need a CDC = 1 build, the suite passes CDC = {CDC}"
+    rng = np.random.default_rng(SEED + 13)
+    link, codes, sampling_phase = sampled_link(rng, CONVERGENCE_BLOCKS * LANES // 2, order=16,
+                                               cspr_db=CSPR_DB, snr_db=20.0, rolloff=0.1,
+                                               length_km=REACH_KM)
+    word = stimulus.offset_word(link.offset_hz)
+    coef_i, coef_q = reach_bank()
+    env = port_bench.TopEnv(dut, "convergence on the 80 km link")
+    await env.start(targets.pack_blocks(codes, LANES))
+    env.flag("cpr_apply", dut.u_cpr.o_apply)
+    env.flag("cpr_swap", dut.u_cpr.o_swap)
+    env.flag("dd_mode", dut.u_lms.o_dd_mode)
+    await port_load_cdc(env, 1, coef_i, coef_q)
+    await env.apply({**convergence.start_settings(word, codes), rm.CDC_CTRL: 1})
+    await env.cycles(convergence.SETTLE_CYCLES)
+
+    async def run(settings, blocks, flag):
+        """Blocks of the phase tracker from the first one flagged after the
+        apply, and the block of the first DD mode from there."""
+        env.probe("z_i", dut.u_cpr.o_z_i, dut.u_cpr.o_valid)
+        env.probe("z_q", dut.u_cpr.o_z_q, dut.u_cpr.o_valid)
+        start = await env.apply(settings)
+        await env.cycles(blocks + 120)  # the tag takes up to 78 cycles to the phase tracker
+        cycles, z = port_bench.cpr_symbols(env.stop_probe("z_i"), env.stop_probe("z_q"))
+        flagged = [cycle for cycle in env.flags[flag][1] if cycle >= start]
+        assert flagged, f"no phase tracker block flagged ({flag}) after the apply"
+        keep = cycles >= flagged[0]
+        cycles, z = cycles[keep][:blocks], z[keep][:blocks]
+        assert cycles.size == blocks, f"only {cycles.size} blocks recorded"
+        assert np.all(np.diff(cycles) == 1), "phase tracker output not continuous"
+        entries = [cycle for cycle in env.flags["dd_mode"][1] if cycle > cycles[0]]
+        return z, int(entries[0] - 1 - cycles[0]) if entries else None
+
+    # from the reset taps, which the frozen LMS has kept
+    reset_z, dd_block = await run(convergence.SWAP_SETTINGS, RESET_RUN_BLOCKS, "cpr_apply")
+    status = await env.read(rm.STATUS)
+    changes = await env.read(rm.MODE_CHANGE_COUNT)
+    mse_register = await env.read(rm.MSE)
+
+    # steady state from the least-squares float taps behind the same bank
+    fir = targets.hilbert_firs()["least-squares 63"]
+    baseband = float_baseband(codes, word, fir, bank_values(coef_i, coef_q))
+    offset, gain, field_error = await compensator_alignment(env, baseband)
+    _, delay, taps = targets.best_float_ffe(baseband, link.symbols, 100, 30_000, delays=FLOAT_DELAYS)
+    taps, optimum_p = port_bench.float_taps_for_dut(taps, delay, gain, offset)
+    bank = int(not await env.read(rm.STATUS) & rm.STATUS_ACTIVE_BANK)
+    await env.load_bank(bank, taps, optimum_p)
+    optimum_z, _ = await run({rm.FFE_CTRL: bank}, OPTIMUM_RUN_BLOCKS, "cpr_swap")
+    seconds = env.finish()
+
+    result = convergence_figures(reset_z, optimum_z, link.symbols)
+    build = "low-CSPR" if LOW_CSPR else "2-sps"
+    env.log(f"{build} with CDC, 80 km, CSPR {CSPR_DB:.0f} dB, sampling phase {sampling_phase:.3f}: output "
+            f"MSE from the reset taps {result['start_db']:.2f} dB at the start, DD mode from block "
+            f"{dd_block}, at {convergence.CONVERGENCE_SYMBOLS} symbols {result['target_db']:.2f} dB "
+            f"({result['above_db']:+.2f} dB against the steady state {result['optimum_db']:.2f} dB from the "
+            f"least-squares taps, which start at {result['optimum_start_db']:.2f} dB); within 1 dB after "
+            f"{result['first_symbols']} symbols and from {result['settled_symbols']} on; per 100 blocks "
+            + " ".join(f"{value:.2f}" for value in result["trace_db"])
+            + f" dB; output gain {result['gain']:.3f} of the grid ({result['optimum_gain']:.3f} from the "
+            f"least-squares taps); at the end of the run MSE register "
+            f"{targets.db(max(mse_register, 1) / 65536):.2f} dB, DD mode {bool(status & rm.STATUS_DD_MODE)}, "
+            f"MODE_CHANGE_COUNT {changes}; compensator output error against float {field_error:.1f} dB; "
+            f"{seconds:.1f} s wall")
+
+    name = "cdc_convergence_80km"
+    symbols_limit = convergence.CONVERGENCE_SYMBOLS
+    port_bench.record_result(name, "link", f"{build} with CDC, 16-QAM {REACH_KM:.0f} km CSPR {CSPR_DB:.0f} dB "
+                             f"SNR 20 dB roll-off 0.1 sampling phase {sampling_phase:.3f}, bank for "
+                             f"{REACH_KM:.0f} km, FFE at its reset taps, k = {convergence.STEP_K}", "-", "-",
+                             True)
+    port_bench.record_result(name, "output MSE at the start", f"{result['start_db']:.2f}", "-", "dB", True)
+    port_bench.record_result(name, "block of the DD entry", dd_block, "-", "blocks", True)
+    port_bench.record_result(name, "steady-state output MSE from the least-squares float taps",
+                             f"{result['optimum_db']:.2f}", "-", "dB", True)
+    port_bench.record_result(name, f"output MSE just before {symbols_limit} symbols",
+                             f"{result['target_db']:.2f}", "-", "dB", True)
+    port_bench.record_result(name, f"MSE against that steady state at {symbols_limit} symbols",
+                             f"{result['above_db']:+.2f}", f"<= {convergence.CONVERGENCE_BOUND_DB}", "dB",
+                             result["passed"])
+    port_bench.record_result(name, "symbols to within 1 dB", result["first_symbols"], f"<= {symbols_limit}",
+                             "symbols", result["passed"])
+    port_bench.record_result(name, "symbols to stay within 1 dB", result["settled_symbols"], "-", "symbols",
+                             True)
+    port_bench.record_result(name, f"output MSE over the last 100 of {RESET_RUN_BLOCKS} blocks",
+                             f"{result['end_db']:.2f}", "-", "dB", True)
+    port_bench.record_result(name, "DD mode at the end of the run, mode changes",
+                             f"{bool(status & rm.STATUS_DD_MODE)} {changes}", "-", "-", True)
+    port_bench.record_result(name, "wall time", f"{seconds:.1f}", "-", "s", True)
+    assert result["passed"], (f"MSE {result['above_db']:+.2f} dB against the steady state from the "
+                              f"least-squares taps at {symbols_limit} symbols")
