@@ -256,7 +256,8 @@ check-variant:
 # The layout build also keeps the stages of synthesis for the equivalence
 # check. The gate-level simulation takes a second build that keeps these
 # units as modules, so that the testbench can probe their ports.
-CHECK_UNITS = bqk_nco bqk_tap_bank bqk_ffe bqk_lms bqk_cpr bqk_mse bqk_demap bqk_out
+CHECK_UNITS = bqk_nco bqk_tap_bank bqk_ffe bqk_lms bqk_cpr bqk_mse bqk_demap bqk_out \
+	$(if $(filter CDC=1,$(VARIANT_PARAMETERS)),bqk_cdc)
 SYNTH_SETTINGS = UNBUFFERED_RESET=1 SYNTH_TOP=$(TOP) SYNTH_FILE_LIST=$(VARIANT_FILE_LIST) \
 	SYNTH_SDC=syn/bqk.sdc SYNTH_OUT=$(@D) SYNTH_THREADS=$(JOBS) \
 	SYNTH_LIBS="$(SLOW_LIB_FILES) $(MACRO_LIB_FILES)" SYNTH_DONT_USE="$(DONT_USE_CELLS)"
@@ -301,7 +302,16 @@ pnr: $(PNR_NETLIST) | check-variant
 EQ_BUILD = $(BUILD)/equiv/$(BUILD_VARIANT)
 GATESIM_BUILD = $(BUILD)/gatesim/$(BUILD_VARIANT)
 GATESIM_NETLIST = $(SYNTH_BUILD)/units_lanes$(PNR_LANES)/$(TOP).v
-GATESIM_TEST ?= test_equalizer test_latency
+# Python module and test of each build. The compensated builds run a bench
+# that finds the compensator under its netlist instance name.
+GATESIM_TEST_2sps = test_equalizer test_latency
+GATESIM_TEST_lowcspr = test_lowcspr test_latency
+GATESIM_TEST_2sps_cdc = test_cdc_gate test_unit_bank_and_link
+GATESIM_TEST_lowcspr_cdc = test_cdc_gate test_unit_bank_and_link
+GATESIM_TEST ?= $(GATESIM_TEST_$(BUILD_VARIANT))
+# The netlist has no parameters, so the build's parameters reach the bench
+# only through the suite row.
+GATESIM_PARAMETERS = $(subst $(space),$(comma),$(strip LANES=$(PNR_LANES) $(VARIANT_PARAMETERS)))
 GATESIM_SEED ?= 41
 GATESIM_TIMEOUT ?= 3600
 
@@ -317,12 +327,75 @@ equiv: | check-variant check-tools
 	EQ_LIBS="$(SLOW_LIB_FILES) $(MACRO_LIB_FILES)" EQ_GOLDEN_X=$(EQ_GOLDEN_X) \
 	$(EQ_RUN)
 
+# UNIT EQUIVALENCE
+# equiv-units proves the PNR_LANES build in parts, for a top too large to be
+# proved whole: a synthesis made for the check keeps every unit as a module
+# with the ports of the text, each unit is proved against its own text with
+# the top's parameters, the top's glue with the units as boxes, and the flat
+# netlist of make pnr against the kept one. Each unit is also synthesized
+# alone with the same settings, whose stages guide the proof of its module.
+# The FFE's symbol slices and the LMS engine's parts are kept too, because
+# neither the FFE nor the LMS engine as one unit was proved within its budget.
+EQ_UNITS = bqk_regs bqk_ingress bqk_log bqk_hilbert bqk_field bqk_carrier bqk_nco \
+	bqk_tap_bank bqk_ffe bqk_ffe_symbol bqk_cpr bqk_lms bqk_lms_mode bqk_lms_rings \
+	bqk_lms_error bqk_lms_power bqk_lms_gradient bqk_lms_guard bqk_mse bqk_demap bqk_out \
+	$(if $(filter CDC=1,$(VARIANT_PARAMETERS)),bqk_cdc)
+# Parameters of each unit as its parent sets them in the 2-sps builds (the
+# LMS engine's error symbols and gradient depth from bqk_pkg)
+EQ_UNIT_PARAMETERS = LANES=$(PNR_LANES)
+EQ_UNIT_PARAMETERS_bqk_regs = LANES=$(PNR_LANES) $(VARIANT_PARAMETERS)
+EQ_UNIT_PARAMETERS_bqk_nco = LANES=$(PNR_LANES) LOW_CSPR=0
+EQ_UNIT_PARAMETERS_bqk_tap_bank =
+EQ_UNIT_PARAMETERS_bqk_ffe_symbol =
+EQ_UNIT_PARAMETERS_bqk_lms_rings = ERRORS=$(shell expr $(PNR_LANES) / 14)
+EQ_UNIT_PARAMETERS_bqk_lms_error = ERRORS=$(shell expr $(PNR_LANES) / 14)
+EQ_UNIT_PARAMETERS_bqk_lms_gradient = LANES=$(PNR_LANES) DEPTH=11
+EQ_UNIT_PARAMETERS_bqk_lms_guard =
+eq_unit_parameters = $(strip $(if $(filter undefined,$(origin EQ_UNIT_PARAMETERS_$(1))), \
+	$(EQ_UNIT_PARAMETERS),$(EQ_UNIT_PARAMETERS_$(1))))
+EQ_HIER_NETLIST = $(SYNTH_BUILD)/hier_lanes$(PNR_LANES)/$(TOP).v
+EQ_UNIT_BUILD = $(SYNTH_BUILD)/alone_lanes$(PNR_LANES)
+EQ_UNIT_NETLISTS = $(foreach unit,$(EQ_UNITS),$(EQ_UNIT_BUILD)/$(unit)/$(unit).v)
+EQ_UNIT_THREADS ?= 2
+
+$(SYNTH_BUILD)/hier_lanes%/$(TOP).v: $(VARIANT_SOURCES) syn/bqk.sdc $(TOOLS_DIR)/synth.tcl | check-variant check-tools
+	@test -d "$(PLATFORM_DIR)/lib" || { echo "error: no platform at PLATFORM_DIR"; exit 1; }
+	@mkdir -p $(@D)
+	$(SYNTH_SETTINGS) SYNTH_PARAMETERS="LANES=$* $(VARIANT_PARAMETERS)" \
+	SYNTH_KEEP_UNITS="$(EQ_UNITS)" \
+	$(SYNTH_RUN) > $(@D)/synth.log 2>&1 || { tail -n 40 $(@D)/synth.log; rm -f $@; exit 1; }
+
+define eq_unit_rule
+$(EQ_UNIT_BUILD)/$(1)/$(1).v: $$(VARIANT_SOURCES) syn/bqk.sdc $$(TOOLS_DIR)/synth.tcl | check-variant check-tools
+	@mkdir -p $$(@D)
+	$$(SYNTH_SETTINGS) SYNTH_TOP=$(1) SYNTH_THREADS=$$(EQ_UNIT_THREADS) \
+	SYNTH_PARAMETERS="$$(call eq_unit_parameters,$(1))" SYNTH_STAGES=$$(@D)/stages \
+	$$(SYNTH_RUN) > $$(@D)/synth.log 2>&1 || { tail -n 40 $$(@D)/synth.log; rm -f $$@; exit 1; }
+endef
+$(foreach unit,$(EQ_UNITS),$(eval $(call eq_unit_rule,$(unit))))
+
+.PHONY: equiv-units
+
+equiv-units: $(EQ_HIER_NETLIST) $(EQ_UNIT_NETLISTS) | check-variant check-tools
+	@case "$(BUILD_VARIANT)" in 2sps | 2sps_cdc) ;; \
+	  *) echo "error: equiv-units takes the 2-sps builds only"; exit 1 ;; esac
+	@test -f $(PNR_NETLIST) || { echo "error: $(PNR_NETLIST) is missing, synthesize it first"; exit 1; }
+	@for source in $(VARIANT_SOURCES); do \
+	  test $(PNR_NETLIST) -nt $$source || { echo "error: $(PNR_NETLIST) is older than $$source"; exit 1; }; \
+	done
+	EQ_WORK=$(EQ_BUILD)/units EQ_TOP=$(TOP) EQ_CLOCK=i_clk EQ_FILE_LIST=$(VARIANT_FILE_LIST) \
+	EQ_PARAMETERS="LANES=$(PNR_LANES) $(VARIANT_PARAMETERS)" \
+	EQ_UNITS="$(foreach unit,$(EQ_UNITS),$(unit):$(subst $(space),$(comma),$(call eq_unit_parameters,$(unit))))" \
+	EQ_UNIT_HINTS=$(EQ_UNIT_BUILD) EQ_HIER_NETLIST=$(EQ_HIER_NETLIST) EQ_FLAT_NETLIST=$(PNR_NETLIST) \
+	EQ_LIBS="$(SLOW_LIB_FILES) $(MACRO_LIB_FILES)" EQ_GOLDEN_X=$(EQ_GOLDEN_X) \
+	$(EQ_UNITS_SETTINGS) $(EQ_UNITS_RUN)
+
 gatesim: $(GATESIM_NETLIST) | check-variant check-tools
 	@mkdir -p $(GATESIM_BUILD)
 	@printf '%s\n' $(addprefix -v ,$(GATESIM_CELL_MODELS)) \
 	  $(abspath $<) > $(GATESIM_BUILD)/netlist.f
-	@printf 'netlist_%s\t%s\t%s\t%s\t-\t%s\n' $(PNR_LANES) $(TOP) $(word 1,$(GATESIM_TEST)) \
-	  $(abspath $(GATESIM_BUILD))/netlist.f $(GATESIM_SEED) > $(GATESIM_BUILD)/suites.tsv
+	@printf 'netlist_%s\t%s\t%s\t%s\t%s\t%s\n' $(PNR_LANES) $(TOP) $(word 1,$(GATESIM_TEST)) \
+	  $(abspath $(GATESIM_BUILD))/netlist.f $(GATESIM_PARAMETERS) $(GATESIM_SEED) > $(GATESIM_BUILD)/suites.tsv
 	SIM_COCOTB_CMD='$(GATESIM_COCOTB_CMD)' SIM_PARAMETER='$(SIM_PARAMETER)' \
 	SIM_ERROR_REGEX='$(SIM_ERROR_REGEX)' SIM_ERROR_TIME_REGEX='$(SIM_ERROR_TIME_REGEX)' \
 	SIM_TIME_UNITS_PER_NS='$(SIM_TIME_UNITS_PER_NS)' \

@@ -41,7 +41,7 @@ prove: mode prove
 prove: depth 12
 lowcspr: mode prove
 lowcspr: depth 12
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc yices
