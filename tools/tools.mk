@@ -66,9 +66,28 @@ equiv-synth: | check-variant check-tools
 	$(EQ_RUN)
 .DEFAULT_GOAL := $(EQ_SAVED_GOAL)
 
+# EQUIVALENCE BY UNITS
+# Budgets of each unit's job and of the job of the flat netlist in
+# equiv-units, which runs EQ_UNIT_PARALLEL unit jobs at once. EQ_UNITS_JOBS
+# picks among units, glue and flat, and EQ_UNITS_ONLY names the units to prove
+# again.
+EQ_UNIT_WALL_S ?= 1800
+EQ_UNIT_RSS_GB ?= 3
+EQ_UNIT_PARALLEL ?= 2
+EQ_FLAT_RSS_GB ?= 10
+EQ_UNITS_JOBS ?= units glue flat
+EQ_UNITS_ONLY ?=
+EQ_UNITS_SETTINGS = EQ_UNIT_WALL_S=$(EQ_UNIT_WALL_S) EQ_UNIT_RSS_GB=$(EQ_UNIT_RSS_GB) \
+	EQ_UNIT_THREADS=$(EQ_UNIT_THREADS) EQ_UNIT_PARALLEL=$(EQ_UNIT_PARALLEL) \
+	EQ_WALL_S=$(EQ_WALL_S) EQ_RSS_GB=$(EQ_FLAT_RSS_GB) EQ_THREADS=$(EQ_THREADS) \
+	EQ_UNITS_JOBS="$(EQ_UNITS_JOBS)" EQ_UNITS_ONLY="$(EQ_UNITS_ONLY)"
+EQ_UNITS_RUN = $(TOOLS_DIR)/eqcheck_units.sh
+
 # GATE-LEVEL SIMULATION
 GATESIM_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
 	$(PLATFORM_DIR)/verilog/stdcell/empty.v
+# The netlist has no parameters, so the command passes none, and the bench
+# reads the build's parameters from the suite row.
 GATESIM_COCOTB_CMD = poppy sim --timescale 1ns/1ps -nospecify -vpi $(SIM_COCOTB_LIB) -f {file_list} --top {toplevel} --seed {seed} --two-state=random:{seed} --two-state-module {toplevel}
 # $(call GATESIM_RUN,file list,top); the netlist starts from unknown values
 GATESIM_RUN = poppy sim --timescale 1ps/1ps -nospecify -f $(1) --top $(2) --seed 1
