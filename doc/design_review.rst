@@ -286,10 +286,13 @@ run that covers it.
      - The plan states the sizes and keeps whole layouts at 14 lanes, with
        ``bqk_cdc`` alone at a layout-only ``CDC_OVERLAP`` of 16 as the
        fallback.
-     - Not covered yet: ``make pnr`` was not run on the compensated
-       builds. Synthesis of ``bqk_cdc`` alone gave 308,188 cells and 49,739
-       registers at 14 lanes and 1,794,331 cells and 282,173 registers at
-       140 lanes, so the 14-lane unit is larger than the plan's 190,000.
+     - ``make pnr BUILD_VARIANT=2sps_cdc`` and ``lowcspr_cdc``: both
+       whole 14-lane tops (828,692 and 989,914 cells from synthesis) were
+       laid out from the release config and SDC with every net routed and
+       no routing violation, so the fallback was not needed. The low-CSPR
+       layout misses hold at the fast corner by 0.39 ps (README, known
+       issues). The compensator alone is 331,057 cells at 14 lanes, larger
+       than the plan's 190,000.
    * - DR-29
      - A reset bank with no delay and loaded banks with a delay in H would
        repeat 29 symbols at the first swap, with no flag.

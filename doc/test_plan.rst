@@ -155,8 +155,12 @@ target measurements are in ``dv/tests/targets.tsv`` and run with
    * - ``cdc_target`` (``make targets``)
      - ``bqk_top`` with ``CDC = 1`` in each build
      - throughput and latency at 140 lanes over 10,000 cycles with
-       compensator bank swaps, FFE swaps, mode switches, freeze and guard
-       slips, at the ports only
+       compensator bank swaps, FFE swaps, forced and automatic mode
+       switches, freeze and guard slips, at the ports only; accuracy on the
+       80 km link against the float receiver with an ideal overlap-save
+       compensator; the stage's cost on the 40 km link with a unit bank
+       against the bit-exact model of the build without it; convergence
+       from the reset taps behind the 80 km bank
 
 Corner cases
 ------------
@@ -330,6 +334,22 @@ as concurrent assertions in a random simulation of the same harness
        in any cycle and ``i_rst_n`` clearing every tag in flight
      - 12
      - none
+   * - compensator bank select, the unit alone at 8, 64 and 256 points
+       and the whole top of each compensated build at 14 lanes, with the
+       FFTs replaced by their ports
+     - a block without the tag is computed with the bank of the block
+       before it, a tagged block with the select that its apply carried,
+       ``STATUS.CDC_BANK`` shows the newest block's bank, the tag reaches
+       the compensator at its fixed latency with the ``CDC_CTRL`` shadow
+       value, a bank changes only by a coefficient write, and no write
+       lands in a bank that a block in flight uses (the last two at
+       8 points), through soft resets and coefficient writes
+     - 10 to 14
+     - 16
+
+The compensator's checks are also bound into the ``cdc_14`` and
+``cdc_lowcspr_14`` suites (``dv/tb/bqk_cdc_tag_bind.sv``) and run in a
+random simulation (``make formal-sim-cdc_tag``).
 
 The register proof assumes that a tag returns once, and only after it left,
 and the tag proof shows that it returns exactly ``T_TAG`` cycles after it
