@@ -1,19 +1,17 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it
-and were given only the requirements and the plan. A second reading of the
-plan against the requirements added DR-13 to DR-17. Reading the landed
-design, its tests and its known issues added DR-18 to DR-20, and a review of
-the low-CSPR extension and the loop changes, worked case by case through the
-changed specification by a reviewer who had no part in them, added DR-21 to
-DR-25. A review of the radius-directed change, the output prefetch and the
-dispersion compensation option added DR-26 to DR-30, and the measurements
-of the same changes added DR-31 to DR-33. A review of the mode switch
-statistic and the gain-neutral radius-directed error added DR-34 to DR-39.
-Each row gives the
-failing case, its severity, the fix or the reason for none, and the test or
-run that covers it.
+The plan was checked against the requirements before design work, from the
+requirements and the plan alone. A second reading of the plan against the
+requirements added DR-13 to DR-17. Reading the landed design, its tests and
+its known issues added DR-18 to DR-20. Working the low-CSPR extension and
+the loop changes case by case through the changed specification added
+DR-21 to DR-25. A check of the radius-directed change, the output prefetch
+and the dispersion compensation option added DR-26 to DR-30, and the
+measurements of the same changes added DR-31 to DR-33. A check of the mode
+switch statistic and the gain-neutral radius-directed error added DR-34 to
+DR-39. Each row gives the failing case, its severity, the fix or the reason
+for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -100,8 +98,10 @@ run that covers it.
        decision, and a stability analysis for every k from 6 to 16.
      - ``make targets`` convergence run from 40 km taps, ``review_140``
        stability at k = 6 and k = 16 at 10 dB CSPR, and ``make targets``
-       (``target_lowcspr_140``) at 6 dB CSPR. Both stability tests fail at
-       k = 6 and are in the known-issues list.
+       (``target_lowcspr_140``) at 6 dB CSPR. At k = 6 ``review_140``
+       passes with an MSE rise of 0.98 dB. The decision-directed case of
+       ``target_lowcspr_140`` fails with a rise of 1.45 dB and is in the
+       known-issues list.
    * - DR-9
      - A guard threshold below half a sample shifts back and forth, slipping
        and discarding gradients at every hold-off.
@@ -139,8 +139,8 @@ run that covers it.
        power, so the in-band gain at k = 6 is 0.0625 against the limit of
        0.095 for ``D_LMS`` = 17 at every lane count.
      - ``review_140`` stability at k = 6 and k = 16 with ten error symbols a
-       block. The loop stays bounded, but k = 6 fails the test's 1 dB limit
-       on the drift of the MSE and is in the known-issues list.
+       block. The loop stays bounded, and at k = 6 the MSE drifts 0.98 dB,
+       inside the test's 1 dB limit.
    * - DR-14
      - The decision-directed phase detector has a false lock near 28° for
        well-equalized 16-QAM, where the MSE stays near -11 dB, so the switch
@@ -157,8 +157,9 @@ run that covers it.
      - high
      - The gradient is normalized by a running average of the measured
        power of the carrier-free FFE input, clamped to a positive minimum.
-     - ``review_14`` power steps of 0.4 dB and 2 dB with the AGC frozen.
-       The 2 dB step fails its check and is in the known-issues list.
+     - ``review_14`` power steps of 0.4 dB and 2 dB with the AGC frozen
+       (``test_power_step_frozen_agc``), each of which must hold
+       decision-directed mode with the MSE within 1 dB. Both steps pass.
    * - DR-16
      - The constellation can lock at any multiple of 90°, which no
        detector can see, so every Gray label can be wrong with perfect MSE.
@@ -246,7 +247,12 @@ run that covers it.
      - The interface now states what the design does. A slip whose block
        is already past the FFE when the soft reset starts is still counted
        but loses its flag.
-     - Not tested. Listed in the README's known issues.
+     - ``release_14`` and ``release_lowcspr_14``
+       (``test_slip_around_soft_reset``), eight cases around a soft reset
+       against the rule of the interface specification. When the slipped
+       block is past the FFE at the start of a long soft reset, no beat
+       carries the slip flag, and ``SLIP_COUNT`` and ``IRQ_STATUS.SLIP``
+       still count the slip.
    * - DR-26
      - The nearest-ring error has a second stable output gain near 0.35,
        where every symbol falls inside the inner ring. A start-up with much
@@ -261,10 +267,10 @@ run that covers it.
      - ``startup_14`` and ``startup_lowcspr_14`` (gain 0.35, a start 10 dB
        above steady state, the window edges, forced radius-directed mode),
        ``lms_target_140`` and ``lms_target_lowcspr_140`` (8,000 blocks of
-       forced radius-directed mode, start-up from ``i_rst_n``) and ``make
-       lms-startup``. The gain-0.35 start passes in the 2-sps build. The
-       starts with much ISI and the low-CSPR gain-0.35 start fail and are
-       listed in ``dv/tests/known_failing.tsv``.
+       forced radius-directed mode, start-up from ``i_rst_n``) and
+       ``make lms-startup``. The gain-0.35 start passes in the 2-sps build.
+       The starts with much ISI and the low-CSPR gain-0.35 start fail and
+       are listed in ``dv/tests/known_failing.tsv``.
    * - DR-27
      - A prefetch that reads ahead of ``i_tready`` loses its data after a
        one-cycle stall, so three entries go per stall, ``o_tvalid`` drops
@@ -289,10 +295,12 @@ run that covers it.
      - ``make pnr BUILD_VARIANT=2sps_cdc`` and ``lowcspr_cdc``: both
        whole 14-lane tops (828,692 and 989,914 cells from synthesis) were
        laid out from the release config and SDC with every net routed and
-       no routing violation, so the fallback was not needed. The low-CSPR
-       layout misses hold at the fast corner by 0.39 ps (README, known
-       issues). The compensator alone is 331,057 cells at 14 lanes, larger
-       than the plan's 190,000.
+       no routing violation, so the fallback was not needed. The
+       compensated 2-sps layout named in the README is of the revision
+       before the retiming of the LMS, the demapper and the compensator.
+       The low-CSPR layout misses hold at the fast corner by 0.39 ps
+       (README, known issues). The compensator alone is 331,057 cells at
+       14 lanes, larger than the plan's 190,000.
    * - DR-29
      - A reset bank with no delay and loaded banks with a delay in H would
        repeat 29 symbols at the first swap, with no flag.
@@ -311,7 +319,10 @@ run that covers it.
        compensated build is after the compensator.
      - ``cdc_14`` and ``cdc_lowcspr_14`` (``test_lms_gain_normalized``):
        LMS at k = 6 with a bank whose mean ``|H|²`` is not one, bit for bit
-       against the model.
+       against the model. The normalization follows the power after the
+       compensator, but in both builds the run behind the scaled bank ends
+       more than the allowed 1 dB above the run behind a unit-power bank.
+       Both runs are listed as known failing.
    * - DR-31
      - The floating-point receiver's half-band interpolator had a pass band
        edge four times the design's and no unit-gain constraint at DC, so
@@ -372,7 +383,8 @@ run that covers it.
      - ``startup_14`` and ``startup_lowcspr_14`` (``test_forced_rd``,
        ``test_startup_low_gain``), ``lms_target_140`` and
        ``lms_target_lowcspr_140`` (``test_forced_rd``) and the forced
-       radius-directed rows of ``make lms-startup``.
+       radius-directed rows of ``make lms-startup``. The low-CSPR gain-0.35
+       start fails (1.26 dB low in gain) and is listed as known failing.
    * - DR-36
      - A radius-directed error set for decision-directed speed on the
        reference links is two to four times stiffer on a clean link or in
@@ -386,9 +398,10 @@ run that covers it.
        (``test_rd_stability_16qam``, ``test_rd_stability_64qam``,
        ``test_rd_stability_from_reset``), ``lms_target_140`` and
        ``lms_target_lowcspr_140`` (the same cases at 140 lanes). The
-       16-QAM case at 14 lanes (2-sps, 2.11 dB) and the 64-QAM case at 140
-       lanes (1.83 dB, before the step floor was raised) miss the 1 dB
-       limit and are listed as known failing.
+       16-QAM case at 14 lanes (2-sps, 2.11 dB) misses the 1 dB limit and
+       is listed as known failing. The 2-sps 64-QAM case at 140 lanes rose
+       1.83 dB before the step floor was raised and now passes at +0.36 dB
+       (``make targets``).
    * - DR-37
      - A start far above steady state reads ``K`` near 1.8, and with a
        64-block running ``K`` the entry fires only at the end of the

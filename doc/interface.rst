@@ -375,8 +375,8 @@ When requests meet on one register or resource the outcome is:
      - refused with ``o_pslverr``, no tap changes
    * - forced mode (``LMS_CTRL.FORCE_MODE`` 1 or 2) against an automatic
        switch
-     - the forced mode wins, the automatic switch is suppressed and not
-       counted; on return to automatic, the mode stays as it is and the
+     - the forced mode wins, and the automatic switch is suppressed and not
+       counted. On return to automatic the mode stays as it is, and the
        automatic rule resumes from the next block
    * - ``GUARD_CTRL.THRESH`` written below 48 (0.75 sample)
      - stored as 48
@@ -549,7 +549,7 @@ reserved.
      - SH
      - 0x200040
      - [7:0] ``THRESH``, centre-of-mass threshold in samples, unsigned 2.6,
-       at least 48; [23:16] ``HOLDOFF`` in blocks, at least ``D_LMS``
+       at least 48. [23:16] ``HOLDOFF`` in blocks, at least ``D_LMS``
    * - 0x140
      - ``CPR_CTRL``
      - SH
@@ -572,7 +572,7 @@ reserved.
      - SH
      - 0x8028
      - [7:0] ``LOW``, [15:8] ``HIGH``, unsigned 2.6 multiples of the
-       constellation's mean power; the LMS enters decision-directed mode
+       constellation's mean power. The LMS enters decision-directed mode
        only while the running output power is inside ``[LOW, HIGH]``, and
        returns to radius-directed mode when it falls below ``LOW``
    * - 0x150
@@ -581,7 +581,7 @@ reserved.
      - 0x01920188
      - [9:0] ``ENTER``, [25:16] ``EXIT``, thresholds of the normalized
        fourth moment ``K = E|z|^4/(E|z|^2)^2`` of the FFE output in 16-QAM,
-       unsigned 2.8 (0x100 is 1.0); the LMS enters decision-directed mode
+       unsigned 2.8 (0x100 is 1.0). The LMS enters decision-directed mode
        only while the short-span ``K`` is below ``ENTER``, and returns to
        radius-directed mode when the long-span ``K`` is above ``EXIT``
        (spans in the LMS notes)
@@ -629,7 +629,7 @@ reserved.
      - RW
      - 0x400
      - [11:0] I, [27:16] Q of coefficient ``INDEX`` of bank ``BANK``, signed
-       2.10 (0x400 is 1.0); a write loads it, a read returns it, and every
+       2.10 (0x400 is 1.0). A write loads it, a read returns it, and every
        accepted access then increments ``INDEX`` (``CDC = 1`` only)
    * - 0x300
      - ``CLIP_COUNT``

@@ -1,13 +1,13 @@
 Test plan
 =========
 
-The block is verified against one transaction-level model per unit chain,
-written from the interface specification and the unit notes without reading
-the RTL. The reconstruction model covers units 1 to 5, the equalizer model
-units 7 to 9, and two smaller models cover the registers and the output
-buffer. Every suite starts the design from a random two-state state, drives
-a reset first and runs with the RTL assertions on. A floating-point receiver
-built on ``scipy.signal.hilbert`` is the accuracy reference.
+The block is checked against one transaction-level model per unit chain,
+written from the interface specification and the unit notes. The
+reconstruction model covers units 1 to 5, the equalizer model units 7 to 9,
+and two smaller models cover the registers and the output buffer. Every suite
+starts the design from a random two-state state, drives a reset first and runs
+with the RTL assertions on. A floating-point receiver built on
+``scipy.signal.hilbert`` is the accuracy reference.
 
 Suites
 ------
@@ -17,11 +17,16 @@ lanes, with these exceptions. ``loops`` runs at 140 lanes in each build.
 ``counters`` and ``release`` run at 14 lanes in each build, and
 ``lowcspr_features`` at 14 lanes. ``regs`` also runs at 14 lanes in the
 low-CSPR build, and ``startup``, ``mode_switch`` and ``cdc`` at 14 lanes
-in each build (``cdc`` with ``CDC = 1``). ``fft`` runs at
-the transform sizes and settings named in its rows. ``make test`` runs them all in parallel and records each
-suite's wall time. The 140-lane
-target measurements are in ``dv/tests/targets.tsv`` and run with
-``make targets``.
+in each build (``cdc`` with ``CDC = 1``). ``fft`` runs at the transform
+sizes and settings named in its rows.
+
+Some tests are skipped by lane count. At 140 lanes ``equalizer`` skips its
+mode switch, freeze and leakage, and tap saturation tests, and ``review``
+runs only its LMS stability test, which the 14-lane run skips. The ``cdc``
+suites skip the accuracy, stage cost and 80 km convergence tests, which run
+at 140 lanes in ``cdc_target``. ``make test`` runs every suite in parallel
+and records each suite's wall time. The 140-lane target measurements are in
+``dv/tests/targets.tsv`` and run with ``make targets``.
 
 .. list-table::
    :header-rows: 1
@@ -156,10 +161,10 @@ target measurements are in ``dv/tests/targets.tsv`` and run with
      - ``bqk_top`` with ``CDC = 1`` in each build
      - throughput and latency at 140 lanes over 10,000 cycles with
        compensator bank swaps, FFE swaps, forced and automatic mode
-       switches, freeze and guard slips, at the ports only; accuracy on the
+       switches, freeze and guard slips, at the ports only. Accuracy on the
        80 km link against the float receiver with an ideal overlap-save
-       compensator; the stage's cost on the 40 km link with a unit bank
-       against the bit-exact model of the build without it; convergence
+       compensator. The stage's cost on the 40 km link with a unit bank
+       against the bit-exact model of the build without it. Convergence
        from the reset taps behind the 80 km bank
 
 Corner cases
@@ -213,11 +218,11 @@ Coverage
 --------
 
 ``make coverage`` runs every 14-lane suite of both builds on Verilator,
-except the suites of the compensated builds, merges the line and
-cover-point data with ``verilator_coverage`` and writes
-it in lcov's format. lcov applies the exclusions and fails the target below
-90 % of the RTL's lines or of its branches. An if or else arm and a case item
-count as branches. The exclusions, each with its reason, are the lines of
+except the suites of the compensated builds and of the FFT, merges the line
+and cover-point data with ``verilator_coverage`` and writes it in lcov's
+format. lcov applies the exclusions and fails the target below 90 % of the
+RTL's lines or of its branches. An if or else arm and a case item count as
+branches. The exclusions, each with its reason, are the lines of
 ``dv/coverage_waivers.tsv``:
 
 * the package, which holds types, constants and constant functions only
@@ -294,16 +299,19 @@ the same file.
 no cover point. A shadow write cannot complete in the cycle after the APPLY
 write, because an APB transfer takes a setup and an access cycle, so
 ``cover_shadow_write_with_tag`` stays unhit in simulation. The register
-proof below covers that cycle with an unconstrained requester.
+proof's invariant, with an unconstrained requester, also holds in that
+cycle, but no formal cover shows it reached.
 
 Formal proofs
 -------------
 
-``make formal`` runs the proofs with SymbiYosys at 14 lanes. Every proof is
-by k-induction, so a pass holds for every cycle and not only to the depth.
-The harness keeps a model of the unit's ports, and its properties also run
-as concurrent assertions in a random simulation of the same harness
-(``make formal-sim-out``, ``formal-sim-regs`` and ``formal-sim-tag``).
+``make formal`` runs the proofs with SymbiYosys at 14 lanes, except the
+compensator alone, which is proved at 2, 14 and 140 lanes (8, 64 and 256
+points). Every proof is by k-induction, so a pass holds for every cycle and
+not only to the depth. The harness keeps a model of the unit's ports, and its
+properties also run as concurrent assertions in a random simulation of the
+same harness (``make formal-sim-out``, ``formal-sim-regs`` and
+``formal-sim-tag``).
 
 .. list-table::
    :header-rows: 1
@@ -318,7 +326,7 @@ as concurrent assertions in a random simulation of the same harness
        through a soft reset, no slip is reported on an older block, and a
        block waits at most 7 cycles with TREADY high before it is accepted
        or flushed
-     - 8
+     - 3
      - 24
    * - register unit
      - the pending set changes only with an accepted APPLY, the tag is one
@@ -364,20 +372,28 @@ Mutants
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/mutants.tsv`` to
 a copy of the RTL and runs the suite that the row names against it. The table
-holds 30 rows over the ten units, 15 of them in control logic, and the
-upsampler's rows name the ``lowcspr`` suite. These
-are deliberate test bugs, never a switch in the product. A row is killed when
-a test fails or an assertion fires, the testbench's cycle watchdog included.
-A build error or a wall-clock time-out is no kill. ``dv/mutants/draw.py``
-drew the lines with ``shuf`` and picked each fault from a fixed list of
-operators, and every row was in the table before it was run. Lines move as
-the RTL is edited, so the runner looks for a row's old text when its
-recorded line no longer holds it, and a row whose text is gone fails the run
-until it is taken out of the table.
+holds 47 rows: 35 over the ten units, 6 on the FFT and 6 on the rest of the
+compensator. Of these, 24 are in control logic, and the upsampler's rows name
+the ``lowcspr_14`` suite. These are deliberate test bugs, never a switch in
+the product. A row is killed when a test fails or an assertion fires, the
+testbench's cycle watchdog included. A build error or a wall-clock time-out is
+no kill. ``dv/mutants/draw.py`` drew the lines with ``shuf`` and picked each
+fault from a fixed list of operators, and every row was in the table before it
+was run. Lines move as the RTL is edited, so the runner looks for a row's old
+text when its recorded line no longer holds it, and a row whose text is gone
+fails the run until it is taken out of the table.
 
 A survivor fails the run unless it is waived with a reason (two at most) or
 has an equivalence check of its own beside the table, which the runner hands
-to eqy with the RTL as gold and the mutated copy as gate. M026, the
-saturation compare of the demapper at ``LLR_MAX``, survives the equalizer
-suite and is proved equivalent at 2 lanes, where the compare is the same for
-every symbol.
+to eqy with the RTL as gold and the mutated copy as gate. The runner uses
+such a check only when its row survives.
+
+M033, the valid input of an FFT stage's twiddle product, which feeds only an
+assertion, survives ``fft_64`` and is proved equivalent on one 8-point stage.
+M026, the saturation compare of the demapper at ``LLR_MAX``, survives the
+equalizer suite. Its proof at 2 lanes, where the compare is the same for every
+symbol, takes 19 minutes, so it runs under ``make mutants-slow``, and in
+``make mutants`` the row counts as waived on its reason. M045 has a proof file
+of its own (``dv/mutants/M045.eqy``), but in the last ``make mutants`` run
+every row from M044 to M049 was killed by its suite, so that proof was not
+used.
