@@ -51,7 +51,7 @@ config_name = $(subst =,-,$(subst $(comma),_,$(1)))
 config_words = $(subst $(comma), ,$(1))
 config_file_list = $(if $(filter LOW_CSPR=1,$(call config_words,$(1))),$(LOW_CSPR_FILE_LIST),$(FILE_LIST))
 
-.PHONY: ci lint test targets elab mutants formal synth pnr coverage clean check-file-list check-waivers check-tools
+.PHONY: ci lint test targets elab mutants formal synth synth-unit pnr coverage clean check-file-list check-waivers check-tools
 
 # The checks of ci run in one make -j$(JOBS), longest first. The runners
 # take a token of make's jobserver for each simulation, so that no more than
@@ -114,11 +114,15 @@ targets: check-tools
 # MODEL STUDIES
 # Runs of the bit-exact and floating-point models alone, whose results the
 # LMS, log and upsampler notes quote (not in CI). lms-startup fails while a
-# start-up case of the study misses.
-.PHONY: lms-startup field-budget floor-sweep
+# start-up case of the study misses, and cdc-startup while no firmware
+# sequence meets the convergence target behind the 80 km bank.
+.PHONY: lms-startup cdc-startup field-budget floor-sweep
 
 lms-startup:
 	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/lms_startup.py --build $(BUILD)/lms-startup
+
+cdc-startup:
+	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/cdc_startup.py --build $(BUILD)/cdc-startup
 
 field-budget:
 	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/field_budget.py --build both --floor 1 --cache $(BUILD)/stimulus
@@ -282,6 +286,23 @@ $(SYNTH_BUILD)/units_lanes%/$(TOP).v: $(VARIANT_SOURCES) syn/bqk.sdc $(TOOLS_DIR
 synth: $(SYNTH_BUILD)/lanes$(SYNTH_LANES)/$(TOP).v
 	@cat $(SYNTH_BUILD)/lanes$(SYNTH_LANES)/summary.txt
 	@grep -qx "setup met" $(SYNTH_BUILD)/lanes$(SYNTH_LANES)/summary.txt || \
+	  { echo "error: the clock is missed after synthesis"; exit 1; }
+
+# One unit alone, with the parameters given in UNIT_PARAMETERS and the aim of
+# the timing build, for the figures of a unit's own timing.
+UNIT ?=
+UNIT_PARAMETERS ?=
+UNIT_BUILD = $(BUILD)/synth/unit/$(UNIT)_$(subst $(space),_,$(subst =,,$(strip $(UNIT_PARAMETERS))))
+
+synth-unit: | check-tools
+	@test -n "$(UNIT)" || { echo "error: UNIT must name a module"; exit 1; }
+	@test -d "$(PLATFORM_DIR)/lib" || { echo "error: no platform at PLATFORM_DIR"; exit 1; }
+	@mkdir -p $(UNIT_BUILD)
+	$(SYNTH_SETTINGS) SYNTH_TOP=$(UNIT) SYNTH_OUT=$(UNIT_BUILD) SYNTH_FILE_LIST=$(VARIANT_FILE_LIST) \
+	SYNTH_PARAMETERS="$(UNIT_PARAMETERS)" SYNTH_AIM=$(SYNTH_AIM) \
+	$(SYNTH_RUN) > $(UNIT_BUILD)/synth.log 2>&1 || { tail -n 40 $(UNIT_BUILD)/synth.log; exit 1; }
+	@cat $(UNIT_BUILD)/summary.txt
+	@grep -qx "setup met" $(UNIT_BUILD)/summary.txt || \
 	  { echo "error: the clock is missed after synthesis"; exit 1; }
 
 pnr: $(PNR_NETLIST) | check-variant

@@ -1260,3 +1260,300 @@ specification is unchanged. The model run stays within the 1 dB target,
 but it does not reproduce the 1.41 dB of the release 1.0 test, which used
 the whole-band preload and the old RD error, and the test itself has to be
 run again on the new RTL.
+
+Reset start behind the compensator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The compensated builds have a convergence target of their own. With H for
+80 km in use, the FFE at its reset taps and the LMS at 2^-10, the output
+MSE must be within 1 dB of steady state after 30,000 symbols. The 140-lane
+target runs (``test_convergence_80km``) miss it by 2.41 dB (2-sps) and
+7.66 dB (low-CSPR). We looked for a firmware sequence that meets it with the
+RTL and every reset value as they are. In every candidate below the taps
+start at the reset spike and ``STEP_K`` is 10 from the first block, so none
+of them bends the target. Firmware may change the mode switch thresholds,
+the power window, the forced mode, the phase tracker and MSE shifts, the
+guard and the leakage.
+
+The study (``make cdc-startup``, ``dv/model/cdc_startup.py``) drives
+the bit-exact equalizer model at 140 lanes with FFE input blocks from the
+reconstruction and compensator models. It builds the link of the target
+test from the seed of each target suite (123 for the 2-sps build at a
+sampling phase of 0.255 sample, 124 for the low-CSPR build at 1.716 sample)
+and from three more seeds per build at other phases. As in the test, the
+LMS is frozen for 150 blocks at the start settings, and the run starts with
+the block that carries the run settings (``STEP_K = 10``, ``MSE_CTRL = 6``)
+and the first writes of the sequence. Later writes take one apply each, at
+a block counted from the start. The steady state is the mean output MSE
+over the last 1,000 of 1,500 blocks from the least-squares taps behind the
+same bank, on the same input. The study starts from the reset spike itself,
+as firmware does when its first apply freezes the LMS before traffic
+starts. Note that the target test loads the compensator bank before its
+first apply, so there the LMS adapts at its reset settings while the bank
+is loaded, and its start is not exactly the reset taps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequence
+     - Writes with the run settings, and later
+   * - reset settings
+     - none
+   * - forced RD
+     - ``FORCE_MODE = 1`` for the whole run
+   * - forced DD
+     - ``FORCE_MODE = 2`` for the whole run
+   * - forced DD for 100 blocks
+     - ``FORCE_MODE = 2``, automatic from block 100
+   * - RD for 100 or 200 blocks then DD
+     - ``FORCE_MODE = 1``, then 2 from block 100 or 200
+   * - RD for 250 blocks then automatic
+     - ``FORCE_MODE = 1``, then 0 from block 250
+   * - K thresholds 1.60 and 1.65
+     - ``LMS_K16 = 0x01A6019A``
+   * - wide entry
+     - ``LMS_K16 = 0x01E601C0`` (1.75 and 1.90), ``LMS_MSE_ENTER = 0x404E``
+       (-6 dB), ``LMS_MSE_EXIT = 0x65EA`` (-4 dB)
+   * - wide entry for 200 blocks
+     - the same, and the reset values again from block 200
+   * - MSE entry -10.5 dB
+     - ``LMS_MSE_ENTER = 0x16D1``
+   * - MSE entry -10.5 dB K exit 1.53
+     - the same and ``LMS_K16 = 0x01880188``
+   * - MSE entry -11.5 dB
+     - ``LMS_MSE_ENTER = 0x1220``
+   * - MSE average 4 or 8
+     - ``MSE_CTRL = 4`` or 8
+   * - power window 0.75 to 1.25
+     - ``LMS_POWER_WINDOW = 0x5030``
+   * - guard
+     - ``GUARD_EN = 1``
+   * - leakage
+     - ``LEAK_SHIFT = 14``
+   * - fast or slow phase tracker
+     - ``CPR_CTRL = 0x0803`` or ``0x0C06``
+   * - forced DD fast phase tracker
+     - ``FORCE_MODE = 2`` and ``CPR_CTRL = 0x0803``
+
+On the reference links every run starts at the same output MSE, -6.11 dB
+(2-sps) and +0.10 dB (low-CSPR), against steady states of -11.08 dB and
+-9.61 dB. No run came within 1 dB of them in 70,000 symbols. The MSE is
+the mean over the ten blocks that end at symbol 30,000, with its distance
+from the steady state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequence
+     - 2-sps: DD from block
+     - MSE at 30,000 (dB)
+     - Low-CSPR: DD from block
+     - MSE at 30,000 (dB)
+   * - reset settings
+     - 329
+     - -8.21 (+2.88)
+     - never
+     - -2.10 (+7.51)
+   * - forced RD
+     - never
+     - -8.26 (+2.82)
+     - never
+     - -2.10 (+7.51)
+   * - forced DD
+     - 1
+     - -2.72 (+8.37)
+     - 1
+     - -2.03 (+7.57)
+   * - forced DD for 100 blocks
+     - 1
+     - -2.72 (+8.37)
+     - 1
+     - -2.02 (+7.58)
+   * - RD for 100 blocks then DD
+     - 101
+     - -7.69 (+3.39)
+     - 101
+     - -2.12 (+7.48)
+   * - RD for 200 blocks then DD
+     - 201
+     - -6.92 (+4.17)
+     - 201
+     - -2.11 (+7.50)
+   * - RD for 250 blocks then automatic
+     - 329
+     - -8.21 (+2.88)
+     - never
+     - -2.10 (+7.51)
+   * - K thresholds 1.60 and 1.65
+     - 329
+     - -8.21 (+2.88)
+     - never
+     - -2.10 (+7.51)
+   * - wide entry
+     - 1
+     - -2.72 (+8.37)
+     - 141
+     - -2.03 (+7.57)
+   * - wide entry for 200 blocks
+     - 1
+     - -2.72 (+8.37)
+     - 141
+     - -2.08 (+7.53)
+   * - MSE entry -10.5 dB
+     - 1
+     - -2.72 (+8.37)
+     - never
+     - -2.10 (+7.51)
+   * - MSE entry -10.5 dB K exit 1.53
+     - 1 (70 changes)
+     - -3.44 (+7.64)
+     - never
+     - -2.10 (+7.51)
+   * - MSE entry -11.5 dB
+     - 676
+     - -8.26 (+2.82)
+     - never
+     - -2.10 (+7.51)
+   * - MSE average 4
+     - 192
+     - -6.57 (+4.51)
+     - never
+     - -2.10 (+7.51)
+   * - MSE average 8
+     - 545
+     - -8.26 (+2.82)
+     - never
+     - -2.10 (+7.51)
+   * - power window 0.75 to 1.25
+     - 329
+     - -8.21 (+2.88)
+     - never
+     - -2.10 (+7.51)
+   * - guard
+     - 329
+     - -8.21 (+2.88)
+     - never
+     - -2.10 (+7.51)
+   * - leakage
+     - 284
+     - -8.20 (+2.88)
+     - never
+     - -2.22 (+7.39)
+   * - fast phase tracker
+     - 286
+     - -8.20 (+2.88)
+     - never
+     - -1.84 (+7.77)
+   * - slow phase tracker
+     - 661
+     - -3.30 (+7.79)
+     - never
+     - -1.99 (+7.62)
+   * - forced DD fast phase tracker
+     - 1
+     - -2.31 (+8.77)
+     - 1
+     - -2.03 (+7.58)
+
+The other links show the same picture. The table gives the reset settings
+and the best sequence of each link at 30,000 symbols. On the 2-sps link at
+0.437 sample the running MSE was already below ``ENTER`` during the frozen
+blocks, so the engine entered DD mode before the start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link (seed, phase)
+     - Start, steady state (dB)
+     - Reset settings: DD from block, MSE at 30,000 (dB)
+     - Best sequence, MSE at 30,000 (dB), symbols to within 1 dB
+   * - 2-sps (123, 0.255)
+     - -6.11, -11.08
+     - 329, -8.21 (+2.88)
+     - forced RD, -8.26 (+2.82), more than 70,000
+   * - 2-sps (139, 0.437)
+     - -7.54, -11.19
+     - before the start, -2.70 (+8.50)
+     - forced RD, -10.15 (+1.04), 29,750
+   * - 2-sps (117, 0.907)
+     - -7.60, -11.27
+     - 244, -8.74 (+2.53)
+     - forced RD, -8.87 (+2.40), 54,040
+   * - 2-sps (128, 1.473)
+     - -1.96, -11.28
+     - never, -3.23 (+8.05)
+     - none better by more than 0.02 dB
+   * - low-CSPR (124, 1.716)
+     - +0.10, -9.61
+     - never, -2.10 (+7.51)
+     - leakage, -2.22 (+7.39), more than 70,000
+   * - low-CSPR (103, 0.345)
+     - -3.27, -9.74
+     - never, -7.14 (+2.59)
+     - RD for 200 blocks then DD, -7.46 (+2.28), 50,050
+   * - low-CSPR (116, 0.769)
+     - -3.87, -9.69
+     - 838, -6.67 (+3.03)
+     - forced DD, -6.86 (+2.83), 54,110
+   * - low-CSPR (132, 1.201)
+     - -1.42, -9.72
+     - never, -5.00 (+4.72)
+     - leakage, -5.15 (+4.57), more than 70,000
+
+The reset start is slow for four reasons, which the study's own figures
+show on the reference links.
+
+* The start is far from steady state. The reset spike passes the
+  compensated field at the link's own sampling phase with no
+  interpolation. On the 2-sps link it starts 4.97 dB above steady state.
+  On the low-CSPR link it starts 9.71 dB above, at an output power of
+  1.85·Es, because the spike's gain suits 10 dB CSPR and a phase of 1.716
+  samples puts it nearly between two symbols. Over the eight links the
+  start lies 3.7 to 9.7 dB above steady state, depending mostly on the
+  phase.
+* Radius-directed mode runs in its slow bin. The first blocks read a
+  short-span ``K`` of 1.47 (2-sps) and 1.01 (low-CSPR, where the clip at
+  3·Es holds it down at that power), below the bin edge of 1.547, so
+  ``α = 2``. In the modes of the intersymbol interference that is at most
+  0.42 of the DD loop's gain (see Radius-directed mode), so on the 2-sps
+  link the in-band MSE time constants of the DD loop at 2^-10, 123 to 498
+  blocks, become at least 290 to 1,190 blocks. A line through the
+  logarithm of the excess MSE over the RD phase gives 324 blocks on the
+  2-sps link and 1,047 on the low-CSPR link, where the target allows 428.
+* DD mode waits for the running MSE, and an earlier entry fails. The
+  register reads -10.43 dB at the start of the 2-sps run, while the output
+  MSE against the sent symbols is -6.11 dB, and -5.23 dB on the low-CSPR
+  link, against ``ENTER`` at -11 dB. The 2-sps register crosses it at block
+  329, when the output MSE is about -8.2 dB, and the low-CSPR one does not
+  in 1,000 blocks. Forced DD mode from the start, or an entry threshold
+  that lets the engine in at once, leaves the 2-sps link in a false state.
+  Its output MSE swings between -7.6 and -2.2 dB over about 300 blocks and its
+  gain falls to 0.76, while the register reads -10.1 to -11.5 dB and the
+  short-span ``K`` stays between 1.49 and 1.55, so ``K`` does not send it
+  back. An entry at block 101 to 201 ends 0.5 to 1.6 dB worse than the
+  reset settings.
+* Part of the distance lies in slow modes. We split the distance of the
+  spike from the least-squares taps at its own decision delay by
+  eigenmode of the FFE input correlation. On the 2-sps link 29 % of it
+  lies in 12 modes with eigenvalues below 0.3 of the input power, whose
+  MSE time constants in the DD loop are 1,357 to 17,603 blocks. The mean
+  DD loop started at the spike with correct decisions would reach
+  -9.61 dB at 30,000 symbols, 1.47 dB above the steady state, so by this
+  estimate that link misses even with DD mode from the first block and no
+  decision error. On
+  the low-CSPR link only 4 % lies in such modes, but the start is so far
+  away that the same loop would reach -6.73 dB. This is an estimate of the
+  mean loop, not a bound. The RD error has a curvature of its own, and on
+  the 2-sps link at 0.437 sample forced RD mode reached -10.15 dB where the
+  mean DD loop gives -9.80 dB.
+
+No sequence meets the target on either reference link. The best figures
+are +2.82 dB on the 2-sps link (forced RD mode, ``LMS_MSE_ENTER`` at
+-11.5 dB or ``MSE_CTRL = 8``, which all keep RD mode through the window)
+and +7.39 dB on the low-CSPR link (leakage, 0.12 dB better than the reset
+settings). On a second stretch of the same links, 1,500 blocks later
+(``--offset 1500``), the best were +2.33 dB and +7.20 dB. Of the other six
+links only the 2-sps link at 0.437 sample came near, at +1.04 dB with
+forced RD mode. From the reset taps the target needs a start closer to
+steady state or a faster step, which it rules out, and we found no
+firmware sequence that meets it on this RTL.
