@@ -52,8 +52,9 @@ set_reset_inputs i_rst_n
 set_thread_count $threads
 read_sdc $sdc_file
 
-# An aim below 1 builds for that share of the period, and the slacks are
-# still reported against the full period.
+# An aim below 1 builds for that share of the period. report_estimate then
+# times its paths against that share, and the summary adds the unused part
+# back, so that the verdict is against the full period.
 if {$aim ne ""} {
   set_layout_estimate -figures [list aim $aim]
 }
@@ -82,8 +83,14 @@ write_netlist $out_dir/$top.v
 # verdict goes by the estimate of the layout (FLOW-040), the least slack of the
 # paths listed in estimate.txt.
 set estimate_slack ""
+set aim_unused ""
 set estimate_handle [open $out_dir/estimate.txt r]
 foreach line [split [read $estimate_handle] "\n"] {
+  if {[regexp {^Module \S+: period [0-9.]+, of which the aim leaves ([0-9.]+) unused} $line -> unused]} {
+    set aim_unused $unused
+  } elseif {[regexp {^Module \S+: period [0-9.]+$} $line]} {
+    set aim_unused 0
+  }
   if {[regexp {^Path from .*, slack (-?[0-9.]+)$} $line -> path_slack]} {
     if {$estimate_slack eq "" || $path_slack < $estimate_slack} {
       set estimate_slack $path_slack
@@ -95,13 +102,19 @@ if {$estimate_slack eq ""} {
   puts "error: no timed path in $out_dir/estimate.txt"
   exit 1
 }
+if {$aim_unused eq ""} {
+  puts "error: no period line in $out_dir/estimate.txt"
+  exit 1
+}
+set period_slack [expr {$estimate_slack + $aim_unused}]
 
 set netlist_slack [worst_slack -as_given]
 set summary [open $out_dir/summary.txt w]
 puts $summary "top $top, parameters $parameters"
-puts $summary "worst setup slack [format %.1f $estimate_slack] by the layout estimate (library time unit)"
+puts $summary "worst setup slack [format %.1f $period_slack] by the layout estimate against the period (library time unit)"
+puts $summary "worst setup slack [format %.1f $estimate_slack] by the layout estimate against the aim, [format %.1f $aim_unused] short of the period"
 puts $summary "worst setup slack [format %.1f $netlist_slack] of the unbuffered netlist, for reference"
-if {$estimate_slack < 0} {
+if {$period_slack < 0} {
   puts $summary "setup missed"
 } else {
   puts $summary "setup met"
