@@ -116,13 +116,25 @@ targets: check-tools
 # LMS, log and upsampler notes quote (not in CI). lms-startup fails while a
 # start-up case of the study misses, and cdc-startup while no firmware
 # sequence meets the convergence target behind the 80 km bank.
-.PHONY: lms-startup cdc-startup field-budget floor-sweep
+.PHONY: lms-startup cdc-startup cdc-stage-cost field-budget floor-sweep
 
 lms-startup:
 	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/lms_startup.py --build $(BUILD)/lms-startup
 
 cdc-startup:
 	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/cdc_startup.py --build $(BUILD)/cdc-startup
+
+# The compensator's stage cost with a unit bank and with plain delay lines,
+# then with the swap moved in steps of 7 cycles, with the first and a later
+# frozen window, and at 14 lanes.
+CDC_COST_SETTLES = 113,120,127,134,141,148,155,162,169,176
+cdc-stage-cost:
+	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/cdc_stage_cost.py --seeds 123
+	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/cdc_stage_cost.py --seeds 123 --delays "" \
+	  --frozen-only --settle $(CDC_COST_SETTLES)
+	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/cdc_stage_cost.py --seeds 123 --delays "" \
+	  --frozen-only --frozen-wait 1500 --settle $(CDC_COST_SETTLES)
+	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/cdc_stage_cost.py --lanes 14 --seeds 123 --delays 24,0,14
 
 field-budget:
 	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/field_budget.py --build both --floor 1 --cache $(BUILD)/stimulus

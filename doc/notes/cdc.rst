@@ -335,6 +335,107 @@ For a bank that is not the identity the product rounding and the output
 rounding add their own error. The budget covers the unit bank only, and
 other banks are judged by the receiver targets on the 80 km link.
 
+Stage cost with a unit bank
+---------------------------
+
+Behind the reset bank the compensated 2-sps build equalizes the same stream
+as the build without the compensator, ``CDC_DELAY`` samples and the unit's
+latency later. ``test_compensator_cost`` nevertheless measured 0.033 dB
+with the taps frozen at 140 lanes. We repeated its register sequence on the
+bit-exact model of both builds (``make cdc-stage-cost``), on the
+link of the target suite (seed 123), and also put plain delay lines of
+other lengths in place of the compensator, each with the unit's latency and
+valid rule. In the model the unit bank adds no error. A delay line of 58
+samples gives the same phase tracker output bit for bit, and the FFE output
+of every common symbol is the same in both builds. The difference lies in
+the phase tracker's rotation alone.
+
+The frozen window opens 500 cycles after the APPLY that swaps in the float
+taps, and the phase tracker is still acquiring then. Before the swap it
+works on the output of the reset taps, which leave the 40 km link
+unequalized, and its integrator holds about -0.12 degrees per block when
+the swap arrives. The swap leaves it 28 degrees off without the compensator
+and 30 degrees off with it, and it is still 4.6 and 4.7 degrees off when
+the window opens. In the compensated run the tracker meets the swap 25
+cycles later and on blocks framed 29 symbols apart. It starts further off
+and settles along another path. Over the first 100 blocks of the window its
+output phase is 3.2 degrees from the window's mean, against 2.3 degrees
+without the compensator, and one complex gain over the whole window charges
+that to the SNR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - In front of the FFE
+     - Block framing moved by (symbols)
+     - Cost, taps frozen (dB)
+     - Cost with a gain per 100 blocks (dB)
+     - Cost, LMS adapting (dB)
+   * - unit bank, or a delay of 58 samples
+     - 29
+     - 0.021
+     - 0.001
+     - -0.005
+   * - delay of 198 samples
+     - 29
+     - 0.017
+     - 0.001
+     - -0.007
+   * - delay of 140 samples
+     - 0
+     - -0.005
+     - -0.001
+     - 0.000
+   * - delay of 30 samples
+     - 15
+     - -0.011
+     - -0.002
+     - -0.008
+   * - delay of 86 samples
+     - 43
+     - 0.007
+     - 0.001
+     - 0.000
+   * - no delay, the unit's latency and valid rule only
+     - 0
+     - 0.005
+     - 0.000
+     - -0.004
+
+The cost does not follow the block framing, because a delay of 140 samples
+and the unit's latency alone keep the framing and still move the result. A
+complex gain per 100 blocks leaves at most 0.002 dB, and a window that
+opens 1,500 cycles after the APPLY gives 0.000 dB for the unit bank. The
+model's alignment averages 24 blocks where the simulator run's averages 26,
+and its register accesses were not matched to the simulator's cycle by
+cycle. Its taps and its swap therefore differ slightly from the simulator
+run, and it gives 0.021 dB where the simulator gave 0.033 dB (0.013 dB with
+the swap 7 cycles earlier). The adapting figure, -0.005 dB, is the same in
+both.
+
+The acquisition is close to its limit in this sequence. We changed the wait
+before the alignment by -7 to +56 cycles in steps of 7, which moves the
+swap by as much, and the phase error after the swap then ranged from 27 to
+39 degrees. In every case the loop has overshot by 4 to 9 degrees when the
+LMS enters DD mode, 108 to 124 blocks after the swap. From a phase error
+after the swap of about 30.5 degrees on, the tracker then drifts away from
+lock instead of settling. We take this to be the weak pull of the
+decision-directed detector near its false stable points (phase tracker
+notes, section Phase detector), but we did not trace the loop state
+further. The tracker then enters the window 10 to 90 degrees off lock and
+keeps drifting, the frozen output SNR of that build falls to between 3.4
+and 10.9 dB, and the difference between the builds ranges from -1.5 to +5.2
+dB. With the window 1,500 cycles after the APPLY, two of the ten cases
+still had one build off lock. The stage cost with frozen taps therefore
+measures the phase tracker's acquisition as much as the compensator.
+
+We also ran the sequence at 14 lanes with its waits and windows ten times
+as long in cycles, so that they hold the same symbols. Both builds are
+locked when the frozen window opens, and the frozen cost is 0.001 dB. With
+the LMS adapting, the unit bank and plain delays of 24, 14 and 0 samples
+all give -0.06 to -0.08 dB against the build without the compensator, so
+that figure reflects the run's history as well.
+
 Synthesis
 ---------
 
