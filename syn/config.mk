@@ -30,9 +30,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
-# Hold is repaired to 20 ps, because at a margin of 0 the fast corner kept a
-# miss of 2.5 ps on a register-to-register delay line after routing.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to 40 ps before routing, because the fast corner lost
+# most of the margin in routing. A margin of 0 left a miss of 2.5 ps, and
+# one of 20 ps a miss of 0.4 ps on the compensated low-CSPR top, which kept
+# 3 ps at 40 ps.
+export HOLD_SLACK_MARGIN = 40
 
 # REPORTS
 # Slack at each corner and the routing state, for the layout check
