@@ -293,14 +293,10 @@ for none, and the test or run that covers it.
        ``bqk_cdc`` alone at a layout-only ``CDC_OVERLAP`` of 16 as the
        fallback.
      - ``make pnr BUILD_VARIANT=2sps_cdc`` and ``lowcspr_cdc``: both
-       whole 14-lane tops (828,692 and 989,914 cells from synthesis) were
-       laid out from the release config and SDC with every net routed and
-       no routing violation, so the fallback was not needed. The
-       compensated 2-sps layout named in the README is of the revision
-       before the retiming of the LMS, the demapper and the compensator.
-       The low-CSPR layout misses hold at the fast corner by 0.39 ps
-       (README, known issues). The compensator alone is 331,057 cells at
-       14 lanes, larger than the plan's 190,000.
+       whole 14-lane tops (855,573 and 989,914 cells from synthesis) were
+       laid out from the release config and SDC, with the hold margin
+       raised to 40 ps, with every net routed, no routing violation and no
+       negative slack at either corner, so the fallback was not needed.
    * - DR-29
      - A reset bank with no delay and loaded banks with a delay in H would
        repeat 29 symbols at the first swap, with no flag.
