@@ -478,7 +478,11 @@ coefficient product for the module port (+127.5 ps). The worst path
 between registers, and the worst of the unbuffered netlist, is a twiddle
 product of the first forward stage, which keeps its one-cycle add
 (+180.6 ps and +188.5 ps). The unit at 140 lanes has not been synthesized
-whole since the split, so its figures are those of the pieces below.
+alone since the split, so its own figures are those of the pieces below.
+In the whole compensated 140-lane tops (``make synth`` with
+``BUILD_VARIANT=2sps_cdc`` and ``lowcspr_cdc``, built for 98 % of the
+period) the worst path by the estimate lies outside the compensator, and
+none of the 20 worst paths of the unbuffered netlist is in it.
 
 The pieces were also synthesized alone with two threads, at their sizes at
 140 lanes, with their ports under the constraints of the top. The first
