@@ -347,7 +347,8 @@ for none, and the test or run that covers it.
      - medium
      - The reset stays 1, and the log notes tell firmware to write 64 once
        the AGC gain has settled.
-     - ``make floor-sweep``, and the ``convergence_140`` run at both floors.
+     - ``make floor-sweep``, and ``convergence_140`` at the reset floor of
+       1 and on a revision whose reset floor was 64.
        How much of the loss comes from the AGC transient was not measured.
    * - DR-34
      - The running MSE is measured against the decisions and folds, so a

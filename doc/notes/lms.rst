@@ -1267,9 +1267,9 @@ Reset start behind the compensator
 The compensated builds have a convergence target of their own. With H for
 80 km in use, the FFE at its reset taps and the LMS at 2^-10, the output
 MSE must be within 1 dB of steady state after 30,000 symbols. The 140-lane
-target runs (``test_convergence_80km``) miss it by 2.41 dB (2-sps) and
-7.66 dB (low-CSPR). We looked for a firmware sequence that meets it with the
-RTL and every reset value as they are. In every candidate below the taps
+target runs (``make targets``, ``test_convergence_80km``) miss it by
+2.41 dB (2-sps) and 7.66 dB (low-CSPR). We looked for a firmware sequence
+that meets it with the RTL and every reset value as they are. In every candidate below the taps
 start at the reset spike and ``STEP_K`` is 10 from the first block, so none
 of them bends the target. Firmware may change the mode switch thresholds,
 the power window, the forced mode, the phase tracker and MSE shifts, the
@@ -1552,7 +1552,8 @@ are +2.82 dB on the 2-sps link (forced RD mode, ``LMS_MSE_ENTER`` at
 -11.5 dB or ``MSE_CTRL = 8``, which all keep RD mode through the window)
 and +7.39 dB on the low-CSPR link (leakage, 0.12 dB better than the reset
 settings). On a second stretch of the same links, 1,500 blocks later
-(``--offset 1500``), the best were +2.33 dB and +7.20 dB. Of the other six
+(the study's script with ``--offset 1500``, outside the make target),
+the best were +2.33 dB and +7.20 dB. Of the other six
 links only the 2-sps link at 0.437 sample came near, at +1.04 dB with
 forced RD mode. From the reset taps the target needs a start closer to
 steady state or a faster step, which it rules out, and we found no
