@@ -281,8 +281,13 @@ Resets
      - radius-directed, empty
    * - LMS running means of ``|z|^2`` and ``|z|^4`` (``LMS_Z2``,
        ``LMS_Z4``)
-     - cleared, loaded again from the first valid block
-     - cleared, loaded again from the first valid block
+     - cleared, loaded again from the first valid block, and no decision
+       by ``K`` until each span is filled (LMS notes)
+     - cleared, loaded again from the first valid block, and no decision
+       by ``K`` until each span is filled
+   * - LMS mode hold (``STATUS.MODE_HOLD``)
+     - cleared
+     - cleared
    * - LMS hold after a soft reset
      - none, ``i_rst_n`` also clears a hold that a soft reset in the same
        cycle would start
@@ -377,7 +382,18 @@ When requests meet on one register or resource the outcome is:
        switch
      - the forced mode wins, and the automatic switch is suppressed and not
        counted. On return to automatic the mode stays as it is, and the
-       automatic rule resumes from the next block
+       tagged block starts a mode hold of one short span, during which
+       only a power below ``LMS_POWER_WINDOW.LOW`` changes the mode
+   * - apply during a mode hold (``STATUS.MODE_HOLD`` set) that changes
+       ``LMS_MSE_ENTER``, ``LMS_MSE_EXIT``, ``LMS_POWER_WINDOW``,
+       ``LMS_K16`` or ``LMS_K64``
+     - the hold goes on, neither restarted nor cleared. The new values are
+       used from the tagged block, by the MSE and ``K`` once the hold has
+       ended
+   * - apply that changes ``DEMAP_CTRL.QAM64``, during a mode hold or not
+     - a hold goes on, neither restarted nor cleared. The LMS running means
+       restart from the tagged block with the spans of the new order, so
+       ``K`` takes no decision until they are filled again
    * - ``GUARD_CTRL.THRESH`` written below 48 (0.75 sample)
      - stored as 48
    * - ``GUARD_CTRL.HOLDOFF`` written below ``D_LMS``
@@ -465,7 +481,8 @@ reserved.
      - 0
      - [0] ``APPLY_BUSY``, [1] ``SNAP_BUSY``, [2] ``DD_MODE``,
        [3] ``SOFT_RST``, [4] ``ACTIVE_BANK``, [5] ``CDC_BANK``, the
-       coefficient bank in use (0 when ``CDC = 0``)
+       coefficient bank in use (0 when ``CDC = 0``), [6] ``MODE_HOLD``,
+       the LMS mode hold is running, so the MSE and ``K`` change no mode
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
@@ -583,8 +600,9 @@ reserved.
        fourth moment ``K = E|z|^4/(E|z|^2)^2`` of the FFE output in 16-QAM,
        unsigned 2.8 (0x100 is 1.0). The LMS enters decision-directed mode
        only while the short-span ``K`` is below ``ENTER``, and returns to
-       radius-directed mode when the long-span ``K`` is above ``EXIT``
-       (spans in the LMS notes)
+       radius-directed mode when the long-span ``K`` is above ``EXIT`` and
+       the short-span ``K`` above ``ENTER``, outside a mode hold (spans and
+       hold in the LMS notes)
    * - 0x154
      - ``LMS_K64``
      - SH

@@ -620,43 +620,73 @@ for clean 64-QAM. The fourth power is clipped at ``3·Es`` (see Block
 power), so ``K`` here means the clipped statistic, 1.60 for a Gaussian
 output at the power ``Es``. Four running means of ``Pn`` and ``Qn`` are
 kept, over a long span of about 4,000 symbols and a short span of about
-1,000 symbols. The spans are set in symbols, so the shifts depend on the
-lane count:
+1,000 symbols in 16-QAM. The spans are set in symbols, so the shifts depend
+on the lane count, and 64-QAM adds ``E64`` to both shifts, because its
+healthy and rejected states lie closer together (see 64-QAM thresholds):
 
 * ``NL = round(log2(4000/SYMBOLS))``, ``NS = round(log2(1000/SYMBOLS))``
+  for 16-QAM
+* ``NL = round(log2(4000/SYMBOLS)) + E64``, ``NS = round(log2(1000/SYMBOLS))
+  + E64`` for 64-QAM, with ``E64 = 1``
 
 .. list-table::
    :header-rows: 1
 
    * - ``LANES``
+     - Order
      - ``NL``
      - Long span (symbols)
      - ``NS``
      - Short span (symbols)
    * - 14
+     - 16-QAM
      - 9
      - 3,584
      - 7
      - 896
+   * - 14
+     - 64-QAM
+     - 10
+     - 7,168
+     - 8
+     - 1,792
    * - 140
+     - 16-QAM
      - 6
      - 4,480
      - 4
      - 1,120
+   * - 140
+     - 64-QAM
+     - 7
+     - 8,960
+     - 5
+     - 2,240
 
-For each accumulator ``A`` with its shift ``n`` and input ``x`` (``A2L``
-and ``A2S`` take ``Pn``, ``A4L`` and ``A4S`` take ``Qn``; ``NL`` for the
-first letter L, ``NS`` for S):
+The means belong to one order, the order ``O`` of the block that loaded
+them, and every shift below is that order's. For each accumulator ``A``
+with its shift ``n`` and input ``x`` (``A2L`` and ``A2S`` take ``Pn``,
+``A4L`` and ``A4S`` take ``Qn``; ``NL`` for the first letter L, ``NS`` for
+S):
 
 * the first valid block on ``i_zc`` after either reset loads ``A = x·2^n``
+  and sets ``O`` to the block's order
+* so does the tagged block of an apply that changes ``DEMAP_CTRL.QAM64``,
+  valid or not: the four accumulators are cleared in its cycle, as by a
+  reset, and a valid tagged block loads them at once with the new order's
+  shifts
 * every later valid block gives ``A ← A - ((A + 2^(n-1)) >> n) + x``
   (``24 + n`` bits unsigned for ``A2L`` and ``A2S``, ``20 + n`` for ``A4L``
-  and ``A4S``)
+  and ``A4S``, sized for the 64-QAM shifts)
 * block ``u`` updates the four means in the cycle it is on ``i_zc``, with
   the ``Pn`` and ``Qn`` of its own FFE output block
 
-Both resets clear the four accumulators to 0 and their loaded bit. The
-readback ports show the long-span means as registers:
+A fill count ``F`` counts the valid blocks that have updated the means
+since they were last loaded, the loading block included, and stops at
+``2^NL``. The short span is filled when ``F >= 2^NS`` and the long span
+when ``F >= 2^NL``. Both resets and the clearing by an order change set
+``F`` to 0, clear the four accumulators and their loaded bit. The readback
+ports show the long-span means as registers:
 
 * ``o_z2_mean = A2L >> NL``, the mean ``|z|²`` per symbol, LSB 2^-14
 * ``o_z4_mean = A4L >> (NL - 6)``, the mean clipped ``|z|⁴`` per symbol,
@@ -668,7 +698,8 @@ Firmware forms ``K = o_z4_mean·2^16/o_z2_mean²`` from the registers
 K comparisons
 ~~~~~~~~~~~~~
 
-For each span, from the accumulators as held in a cycle:
+For each span, from the accumulators as held in a cycle, with the shifts of
+their order ``O``:
 
 * ``X2 = min(A2 >> (n + 7), 65535)``, the mean ``|z|²`` truncated to 16
   bits (LSB 2^-7)
@@ -679,20 +710,23 @@ so that ``K·256 = 2^16·X4/Y``. A threshold ``κ`` in unsigned 2.8 is compared
 by cross-multiplication:
 
 * the short-span K is below ``κ`` when ``2^16·X4S < κ·YS``
+* the short-span K is above ``κ`` when ``2^16·X4S > κ·YS``
 * the long-span K is above ``κ`` when ``2^16·X4L > κ·YL``
 * the K bin flags are ``Kb16 = (2^16·X4L >= 396·YL)`` (K of 1.547 and
   above) and ``Kb64 = (2^16·X4L >= 410·YL)`` (K of 1.602 and above)
 
 The mode update made from the block on ``i_zc`` in cycle ``c`` and the
 errors of that block use ``X2``, ``X4`` and ``Y`` formed from the
-accumulators and their loaded bit as held in cycle ``c - 2``, which is after
-the valid blocks on ``i_zc`` up to cycle ``c - 3``. ``Y`` is therefore one
-squaring of a 16-bit value in the pipeline, and the product with ``κ``,
-which comes from the block's own settings, and the comparison form one
-carry-save tree with its final add. Until the means are loaded after a
-reset (as held in cycle ``c - 2``) the short-span K is not below any
-threshold, the long-span K is not above any threshold and both bin flags
-are 0.
+accumulators, their order, their loaded bit and the fill count as held in
+cycle ``c - 2``, which is after the valid blocks on ``i_zc`` up to cycle
+``c - 3``. ``Y`` is therefore one squaring of a 16-bit value in the
+pipeline, and the product with ``κ``, which comes from the block's own
+settings, and the comparison form one carry-save tree with its final add.
+A span that is not filled takes no decision: as held in cycle ``c - 2``,
+the short-span K is neither below nor above any threshold until the short
+span is filled, and the long-span K is not above any threshold until the
+long span is filled. The bin flags need only the loaded bit, and are 0
+until the means are loaded.
 
 The thresholds ``κ`` are the fields of ``LMS_K16`` for a 16-QAM block and
 of ``LMS_K64`` for a 64-QAM block: ``ENTER`` (bits 9:0) and ``EXIT``
@@ -702,19 +736,25 @@ Switch rule
 ~~~~~~~~~~~
 
 The mode changes only in the cycle of a valid block on ``i_zc``, and only
-for the next block:
+for the next block. A block is automatic when its ``FORCE_MODE`` is 0 or 3
+and forced when it is 1 or 2. A mode hold counter ``H`` counts valid blocks
+(see Mode hold below), and a block is held when ``H`` is not 0 in its
+cycle, or when it is the tagged block of an apply that changes
+``FORCE_MODE`` from forced to automatic:
 
 * ``FORCE_MODE = 1`` gives RD and ``FORCE_MODE = 2`` gives DD
-* otherwise, RD goes to DD when ``i_mse < ENTER``, the short-span K is below
-  the K ``ENTER`` threshold and the power is inside the window
-* and DD goes to RD when ``i_mse > EXIT``, the long-span K is above the K
-  ``EXIT`` threshold or the power is below the window (all comparisons as
-  written, the MSE ones strict)
+* otherwise, RD goes to DD when the block is not held, ``i_mse < ENTER``,
+  the short-span K is below the K ``ENTER`` threshold and the power is
+  inside the window
+* and DD goes to RD when the power is below the window, held or not, or,
+  when the block is not held, when ``i_mse > EXIT`` or both the long-span K
+  is above the K ``EXIT`` threshold and the short-span K is above the K
+  ``ENTER`` threshold (all comparisons as written, the MSE ones strict)
 
 Forcing overrides the automatic rule. On return to automatic the mode is
-kept and the rule resumes with the next valid block. ``o_dd_mode`` shows the
-new mode from the cycle after that block, and ``o_mode_change`` is high in
-that cycle when the mode changed, whatever the reason. Both resets set RD
+kept, and the tagged block starts a hold. ``o_dd_mode`` shows the new mode
+from the cycle after that block, and ``o_mode_change`` is high in that
+cycle when the mode changed, whatever the reason. Both resets set RD
 without a pulse.
 
 The running MSE is measured against the decisions, so it reads low both at
@@ -722,6 +762,46 @@ convergence and in a collapsed gain, where every symbol is decided onto the
 inner ring. The power window tells the two apart. A power above the window
 does not send the engine back, because decision-directed adaptation pulls a
 high gain down by itself.
+
+Leaving on ``K`` asks for both spans, because the long span lags. While
+the short-span K of a link that has just improved reads below the entry
+threshold, the long-span K can still read above the exit threshold for
+most of a long span, and a rule on the long span alone entered on one block
+and left on the next. An entry on a lucky short-span reading is still
+undone once the short-span K rises above the entry threshold after the
+hold.
+
+Mode hold
+~~~~~~~~~
+
+The hold keeps the MSE and ``K`` from changing the mode for one short span
+after every automatic change and every return to automatic. ``H`` is
+``NS + 1`` bits wide (``NS`` of 64-QAM), and in the cycle of the block on
+``i_zc``:
+
+* both resets set ``H = 0``
+* an automatic block that changes the mode, by any of the three tests,
+  loads ``H = 2^NS`` with ``NS`` of the block's order
+* the tagged block of a return to automatic loads ``H = 2^NS`` the same
+  way, valid or not
+* otherwise a valid block with ``H`` not 0 gives ``H ← H - 1``, forced
+  blocks included
+
+A change at valid block ``u`` therefore holds the next ``2^NS`` valid
+blocks, and two automatic changes by MSE or ``K`` lie at least ``2^NS + 1``
+valid blocks apart (17 at 140 lanes and 129 at 14 lanes in 16-QAM). The
+power below the window still sends a held DD block back to RD, because a
+lost signal must not be tracked, and that change loads the hold again.
+``o_mode_hold`` is high while ``H`` is not 0, from the cycle after the
+block that set it, and ``STATUS.MODE_HOLD`` shows it.
+
+An apply during a hold neither restarts nor clears it. New thresholds, a
+new window or a new MSE setting take effect from the tagged block but can
+change the mode by MSE or ``K`` only once the hold has ended. An apply that
+changes ``QAM64`` also restarts the running means from its tagged block, so
+after the hold the short-span ``K`` takes no decision until the spans of
+the new order are filled. A return to automatic during a hold loads ``H``
+again.
 
 Reset thresholds and window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
