@@ -41,6 +41,7 @@ module bqk_lms
     output logic                                         o_apply,
     output logic                                         o_dd_mode,
     output logic                                         o_mode_change,
+    output logic                                         o_mode_hold,
     output logic                                         o_slip,
     output logic     [      LMS_Z2_W-1:0]                o_z2_mean,
     output logic     [      LMS_Z4_W-1:0]                o_z4_mean
@@ -248,6 +249,7 @@ module bqk_lms
       .o_k_bin      (k_bin),
       .o_dd_mode    (dd_r),
       .o_mode_change(o_mode_change),
+      .o_mode_hold  (o_mode_hold),
       .o_z2_mean    (o_z2_mean),
       .o_z4_mean    (o_z4_mean)
   );
@@ -543,7 +545,7 @@ module bqk_lms
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_upd_valid, o_shift_valid, o_dd_mode, o_mode_change, o_slip, o_valid, o_apply}
+      {o_upd_valid, o_shift_valid, o_dd_mode, o_mode_change, o_mode_hold, o_slip, o_valid, o_apply}
   ));
 
   a_ffe_before_cpr :

@@ -24,6 +24,7 @@ module bqk_lms_mode
     output logic                                      o_k_bin,        // K bin of the block on i_zc
     output logic                                      o_dd_mode,
     output logic                                      o_mode_change,
+    output logic                                      o_mode_hold,
     output logic     [      LMS_Z2_W-1:0]             o_z2_mean,
     output logic     [      LMS_Z4_W-1:0]             o_z4_mean
 );
@@ -35,8 +36,16 @@ module bqk_lms_mode
   localparam logic [WINDOW_W-1:0] HIGH_RESET = 8'h80;
   localparam logic [K_THRESH_W-1:0] K16_ENTER_RESET = 10'h188;
   localparam logic [K_THRESH_W-1:0] K16_EXIT_RESET = 10'h192;
-  localparam logic [K_THRESH_W-1:0] K64_ENTER_RESET = 10'h196;
-  localparam logic [K_THRESH_W-1:0] K64_EXIT_RESET = 10'h1a0;
+  localparam logic [K_THRESH_W-1:0] K64_ENTER_RESET = 10'h176;
+  localparam logic [K_THRESH_W-1:0] K64_EXIT_RESET = 10'h17a;
+
+  // MODE HOLD LENGTHS
+  // One short span of the block's order
+  localparam int unsigned HOLD_SHIFT_16 = mean_shift(LMS_SHORT_SPAN, symbols(LANES), 1'b0);
+  localparam int unsigned HOLD_SHIFT_64 = mean_shift(LMS_SHORT_SPAN, symbols(LANES), 1'b1);
+  localparam int unsigned HOLD_W = HOLD_SHIFT_64 + 1;
+  localparam logic [HOLD_W-1:0] HOLD_16 = HOLD_W'(2 ** HOLD_SHIFT_16);
+  localparam logic [HOLD_W-1:0] HOLD_64 = HOLD_W'(2 ** HOLD_SHIFT_64);
 
   typedef struct packed {
     logic [1:0]            force_mode;
@@ -122,44 +131,70 @@ module bqk_lms_mode
   );
 
   // RUNNING MOMENTS
+  logic restart;
   logic k_below;
+  logic k_short_above;
   logic k_above;
+
+  assign restart = i_apply && (pending.qam64 != cfg_r.qam64);
 
   bqk_lms_moments #(
       .LANES(LANES)
   ) u_moments (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_soft_rst(i_soft_rst),
-      .i_valid   (i_valid),
-      .i_power   (power),
-      .i_fourth  (fourth),
-      .i_qam64   (cfg.qam64),
-      .i_k_enter (cfg.qam64 ? cfg.k64_enter : cfg.k16_enter),
-      .i_k_exit  (cfg.qam64 ? cfg.k64_exit : cfg.k16_exit),
-      .o_k_below (k_below),
-      .o_k_above (k_above),
-      .o_k_bin   (o_k_bin),
-      .o_z2_mean (o_z2_mean),
-      .o_z4_mean (o_z4_mean)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_soft_rst     (i_soft_rst),
+      .i_valid        (i_valid),
+      .i_restart      (restart),
+      .i_power        (power),
+      .i_fourth       (fourth),
+      .i_qam64        (cfg.qam64),
+      .i_k_enter      (cfg.qam64 ? cfg.k64_enter : cfg.k16_enter),
+      .i_k_exit       (cfg.qam64 ? cfg.k64_exit : cfg.k16_exit),
+      .o_k_below      (k_below),
+      .o_k_short_above(k_short_above),
+      .o_k_above      (k_above),
+      .o_k_bin        (o_k_bin),
+      .o_z2_mean      (o_z2_mean),
+      .o_z4_mean      (o_z4_mean)
   );
 
+  // MODE STATE
+  logic              dd_r;
+  logic              mode_change_r;
+  logic [HOLD_W-1:0] hold_r;
+  logic              mode_hold_r;
+  logic              automatic_mode;
+  logic              returning;
+  logic              held;
+
+  assign automatic_mode = !(cfg.force_mode inside {FORCE_RD, FORCE_DD});
+  assign returning = i_apply && (cfg_r.force_mode inside {FORCE_RD, FORCE_DD})
+      && !(pending.force_mode inside {FORCE_RD, FORCE_DD});
+  assign held = (hold_r != '0) || returning;
+
+  // AUTOMATIC CHANGES
+  // A power below the window is checked ahead of the MSE and K, so a change
+  // that both would make counts as a change by power.
+  logic change_by_power;
+  logic change_by_mse_k;
+  logic enter_by_mse_k;
+  logic leave_by_mse_k;
+
+  assign enter_by_mse_k = (i_mse < cfg.mse_enter) && power_inside && k_below;
+  assign leave_by_mse_k = (i_mse > cfg.mse_exit) || (k_above && k_short_above);
+  assign change_by_power = i_valid && automatic_mode && dd_r && power_below;
+  assign change_by_mse_k = i_valid && automatic_mode && !held
+      && (dd_r ? (!power_below && leave_by_mse_k) : enter_by_mse_k);
+
   // MODE SWITCH
-  logic dd_r;
-  logic mode_change_r;
   logic dd_nxt;
 
   always_comb begin
     case (cfg.force_mode)
       FORCE_RD: dd_nxt = 1'b0;
       FORCE_DD: dd_nxt = 1'b1;
-      default: begin
-        if (dd_r) begin
-          dd_nxt = !((i_mse > cfg.mse_exit) || power_below || k_above);
-        end else begin
-          dd_nxt = (i_mse < cfg.mse_enter) && power_inside && k_below;
-        end
-      end
+      default:  dd_nxt = dd_r ^ (change_by_power || change_by_mse_k);
     endcase
   end
 
@@ -178,27 +213,96 @@ module bqk_lms_mode
   assign o_dd_mode     = dd_r;
   assign o_mode_change = mode_change_r;
 
+  // MODE HOLD
+  // The flag is formed from the counter before the load, so that only the
+  // load decision follows the K compares.
+  logic              hold_load;
+  logic              hold_stays;
+  logic [HOLD_W-1:0] hold_length;
+
+  assign hold_load   = returning || change_by_power || change_by_mse_k;
+  assign hold_length = cfg.qam64 ? HOLD_64 : HOLD_16;
+  assign hold_stays  = (hold_r > HOLD_W'(1)) || ((hold_r == HOLD_W'(1)) && !i_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      hold_r      <= '0;
+      mode_hold_r <= 1'b0;
+    end else begin
+      mode_hold_r <= hold_load || hold_stays;
+      if (hold_load) begin
+        hold_r <= hold_length;
+      end else if (i_valid && hold_r != '0) begin
+        hold_r <= hold_r - 1'b1;
+      end
+    end
+  end
+
+  assign o_mode_hold = mode_hold_r;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Valid blocks since the last change by MSE or K, saturating
+  localparam int unsigned SPACING_W = HOLD_SHIFT_16 + 1;
+  logic [SPACING_W-1:0] since_change_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      since_change_r <= SPACING_W'(HOLD_16);
+    end else if (change_by_mse_k) begin
+      since_change_r <= '0;
+    end else if (i_valid && since_change_r != SPACING_W'(HOLD_16)) begin
+      since_change_r <= since_change_r + 1'b1;
+    end
+  end
+
   a_mode_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_dd_mode, o_mode_change}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_dd_mode, o_mode_change, o_mode_hold}
+  ));
 
   a_enter_inside_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
-      i_valid && !dd_r && !(cfg.force_mode inside {FORCE_RD, FORCE_DD}) && !power_inside
-      |=> !dd_r);
+      i_valid && !dd_r && automatic_mode && !power_inside |=> !dd_r);
 
   a_enter_needs_k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
-      i_valid && !dd_r && !(cfg.force_mode inside {FORCE_RD, FORCE_DD}) && !k_below |=> !dd_r);
+      i_valid && !dd_r && automatic_mode && !k_below |=> !dd_r);
+
+  a_no_entry_while_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      i_valid && !dd_r && automatic_mode && held |=> !dd_r);
 
   a_leave_below_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
-      i_valid && dd_r && !(cfg.force_mode inside {FORCE_RD, FORCE_DD}) && power_below |=> !dd_r);
+      i_valid && dd_r && automatic_mode && power_below |=> !dd_r);
 
   a_leave_on_k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
-      i_valid && dd_r && !(cfg.force_mode inside {FORCE_RD, FORCE_DD}) && k_above |=> !dd_r);
+      i_valid && dd_r && automatic_mode && !held && k_above && k_short_above |=> !dd_r);
+
+  a_stay_while_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      i_valid && dd_r && automatic_mode && held && !power_below |=> dd_r);
+
+  a_mse_k_change_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      change_by_mse_k |-> since_change_r == SPACING_W'(HOLD_16));
+
+  a_hold_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r <= HOLD_64);
+
+  a_hold_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      hold_load |=> hold_r == $past(
+      hold_length
+  ));
+
+  a_hold_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_hold == (hold_r != '0));
+
+  a_hold_cleared_by_reset :
+  assert property (@(posedge i_clk) !i_rst_n || i_soft_rst |=> hold_r == '0 && !o_mode_hold);
 
   a_mode_change_on_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_change |-> $past(i_valid));

@@ -46,6 +46,7 @@ package bqk_lms_pkg;
   localparam int unsigned LMS_LONG_SPAN = 4000;  // symbols
   localparam int unsigned LMS_SHORT_SPAN = 1000;
   localparam int unsigned LMS_Z4_SHIFT = 6;  // o_z4_mean keeps 6 more bits than Qn
+  localparam int unsigned LMS_SPAN_EXTRA_64 = 1;  // E64, added to both shifts in 64-QAM
 
   // round(log2(span/count)), from 2^(2n-1) count^2 <= span^2 < 2^(2n+1) count^2
   function automatic int unsigned span_shift(input int unsigned span, input int unsigned count);
@@ -60,6 +61,12 @@ package bqk_lms_pkg;
       shift++;
     end
     return shift;
+  endfunction
+
+  // Shift of a running mean for the QAM order of its means
+  function automatic int unsigned mean_shift(input int unsigned span, input int unsigned count,
+                                             input logic qam64);
+    return span_shift(span, count) + (qam64 ? LMS_SPAN_EXTRA_64 : 0);
   endfunction
 
   // |z|^2 rounded to 12 bits

@@ -61,6 +61,7 @@ module bqk_regs
     input logic [        15:0] i_snr_db,
     input logic [ PHASE_W-1:0] i_cpr_phase,
     input logic                i_dd_mode,
+    input logic                i_mode_hold,
     input logic [LMS_Z2_W-1:0] i_lms_z2,
     input logic [LMS_Z4_W-1:0] i_lms_z4,
 
@@ -120,6 +121,7 @@ module bqk_regs
   localparam int unsigned BUILD_LOW_CSPR_BIT = 16;
   localparam int unsigned BUILD_CDC_BIT = 17;
   localparam int unsigned STATUS_CDC_BANK_BIT = 5;
+  localparam int unsigned STATUS_MODE_HOLD_BIT = 6;
   localparam int unsigned CDC_BANK_BIT = 8;
   localparam int unsigned CDC_DATA_Q_LSB = 16;
 
@@ -231,6 +233,7 @@ module bqk_regs
     image_status[3] = soft_rst_r;
     image_status[4] = i_active_bank;
     image_status[STATUS_CDC_BANK_BIT] = cdc_bank_in_use;
+    image_status[STATUS_MODE_HOLD_BIT] = i_mode_hold;
   end
 
   // READ MUX

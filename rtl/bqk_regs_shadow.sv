@@ -83,8 +83,8 @@ module bqk_regs_shadow
           guard_holdoff: HOLDOFF_W'(8'h20),
           k16_enter: K_THRESH_W'(10'h188),
           k16_exit: K_THRESH_W'(10'h192),
-          k64_enter: K_THRESH_W'(10'h196),
-          k64_exit: K_THRESH_W'(10'h1A0)
+          k64_enter: K_THRESH_W'(10'h176),
+          k64_exit: K_THRESH_W'(10'h17A)
       },
       cpr: '{kp_shift: 4'd4, ki_shift: 5'd10},
       demap: '{qam64: 1'b0, rotation: 2'd0},

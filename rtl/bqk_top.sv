@@ -74,6 +74,7 @@ module bqk_top
   logic [           15:0] snr_db;
   logic [    PHASE_W-1:0] cpr_phase;
   logic                   dd_mode;
+  logic                   mode_hold;
   logic [   LMS_Z2_W-1:0] lms_z2;
   logic [   LMS_Z4_W-1:0] lms_z4;
   logic                   cdc_coef_wr;
@@ -130,6 +131,7 @@ module bqk_top
       .i_snr_db           (snr_db),
       .i_cpr_phase        (cpr_phase),
       .i_dd_mode          (dd_mode),
+      .i_mode_hold        (mode_hold),
       .i_lms_z2           (lms_z2),
       .i_lms_z4           (lms_z4),
       .o_cdc_coef_wr      (cdc_coef_wr),
@@ -557,6 +559,7 @@ module bqk_top
       .o_apply      (lms_apply),
       .o_dd_mode    (dd_mode),
       .o_mode_change(mode_change),
+      .o_mode_hold  (mode_hold),
       .o_slip       (slip_event),
       .o_z2_mean    (lms_z2),
       .o_z4_mean    (lms_z4)
