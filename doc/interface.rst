@@ -606,7 +606,7 @@ reserved.
    * - 0x154
      - ``LMS_K64``
      - SH
-     - 0x01A00196
+     - 0x017A0176
      - the same for 64-QAM; the thresholds of the QAM order that a block
        was equalized with apply to its mode update
    * - 0x160

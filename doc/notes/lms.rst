@@ -139,6 +139,11 @@ output except ``o_shift_valid`` is a register.
      - out
      - 1
      - one cycle per mode change
+   * - ``o_mode_hold``
+     - out
+     - 1
+     - 1 while the mode hold runs (``H`` not 0), shown as
+       ``STATUS.MODE_HOLD``
    * - ``o_slip``
      - out
      - 1
@@ -722,7 +727,9 @@ cycle ``c - 2``, which is after the valid blocks on ``i_zc`` up to cycle
 ``c - 3``. ``Y`` is therefore one squaring of a 16-bit value in the
 pipeline, and the product with ``κ``, which comes from the block's own
 settings, and the comparison form one carry-save tree with its final add.
-A span that is not filled takes no decision: as held in cycle ``c - 2``,
+For the tagged block of an apply that changes ``QAM64`` and the block
+after it, that state is still the old order's means, compared with the new
+order's thresholds. A span that is not filled takes no decision: as held in cycle ``c - 2``,
 the short-span K is neither below nor above any threshold until the short
 span is filled, and the long-span K is not above any threshold until the
 long span is filled. The bin flags need only the loaded bit, and are 0
@@ -781,7 +788,9 @@ after every automatic change and every return to automatic. ``H`` is
 
 * both resets set ``H = 0``
 * an automatic block that changes the mode, by any of the three tests,
-  loads ``H = 2^NS`` with ``NS`` of the block's order
+  loads ``H = 2^NS`` with ``NS`` of the block's order (a DD block whose
+  power is below the window counts as a change by the power, whatever the
+  MSE and ``K`` read)
 * the tagged block of a return to automatic loads ``H = 2^NS`` the same
   way, valid or not
 * otherwise a valid block with ``H`` not 0 gives ``H ← H - 1``, forced
@@ -979,9 +988,8 @@ We chose the new values from these observations:
   lowest of those DD states and 0.06 above the converged low-CSPR link. In
   a run with ``α = 4`` a lower entry (1.508) did not lift the reset-tap
   row.
-* ``LMS_K64`` is ``0x01A00196`` (1.586 and 1.625), the 16-QAM values raised
-  by 0.055, the difference of the two orders' ``K`` at 11.5 to 15 dB SNR.
-  No 64-QAM link was run in the study.
+* ``LMS_K64`` is ``0x017A0176`` (1.461 and 1.477), chosen on 64-QAM links
+  (see 64-QAM thresholds).
 * The RD gain ``α`` of 2 below ``K`` of 1.547 and 3.5 above (see
   Normalization). With 1 and 1.25, in runs with the clip at 2.4·Es, the
   starts with much ISI stayed in RD mode or entered DD mode early and
@@ -999,6 +1007,209 @@ We chose the new values from these observations:
 their reset values. Firmware that knows its link can set tighter ``K``
 thresholds: the 2-sps link alone separates its converged state (1.44) from
 the false state (1.59) by far more than the reset values assume.
+
+64-QAM thresholds
+~~~~~~~~~~~~~~~~~
+
+We chose ``E64`` and ``LMS_K64`` on three 64-QAM links with the same
+140-lane model as the 16-QAM study (``make lms-startup``). The clean 40 km
+link is the 64-QAM link of the tests. The short link sits near the highest
+output SNR that the 8-bit ADC and the Hilbert FIR allow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Build
+     - CSPR, SNR (dB)
+     - Roll-off
+     - Length (km)
+     - Float FFE SNR (dB)
+   * - clean 40 km
+     - 2-sps
+     - 14, 30
+     - 0.01
+     - 40
+     - 17.20
+   * - clean 40 km
+     - low-CSPR
+     - 14, 30
+     - 0.01
+     - 40
+     - 17.29
+   * - short
+     - 2-sps
+     - 20, 40
+     - 0.01
+     - 2
+     - 19.30
+
+Each link ran from the floating-point taps for 8,000 blocks, of which the
+first 1,000 are left out, and from the false state of the 16-QAM study held
+in forced DD mode for 3,000 blocks. The same symbols ran at 14 lanes. The
+blocks' ``Pn`` and ``Qn`` were fed through running means with ``E64`` of 0,
+1 and 2. The standard deviation of a span's ``K`` is taken from the blocks'
+values, which are nearly independent, by weighting the variance of the
+linearized ``K`` with ``1/(2^(n+1) - 1)`` for a shift ``n``. The spread of
+the replayed means agrees with it within about 15 %.
+
+The false state does not stay put in forced DD mode. Its gain keeps falling
+(0.73 to 0.63 of ``Es`` at 140 lanes on the 40 km links, 0.60 to 0.40 at 14
+lanes) and its ``K`` moves with it, so we give its gaps over blocks 200 to
+1,000, 1,000 to 2,000 and 2,000 to 3,000 and quote the smallest. A gap is
+``(ENTER - K)`` or ``(EXIT - K)`` of the healthy link and ``(K - ENTER)``
+or ``(K - EXIT)`` of the false state, in standard deviations of the short
+span for ``ENTER`` and of the long span for ``EXIT``. All figures are from
+``make lms-startup``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order, ``LANES``
+     - Healthy ``K``
+     - ``ENTER`` gap
+     - ``EXIT`` gap
+     - False state ``K``
+     - ``ENTER`` gap
+     - ``EXIT`` gap
+   * - 64-QAM, 140
+     - 1.401 to 1.410
+     - 5.9
+     - 15.4
+     - 1.531 to 1.635
+     - 6.1
+     - 9.5
+   * - 64-QAM, 14
+     - 1.401 to 1.411
+     - 5.1
+     - 13.4
+     - 1.494 to 1.613
+     - 2.8
+     - 3.0
+   * - 16-QAM, 140
+     - 1.437 (2-sps), 1.486 (low-CSPR)
+     - 2.7
+     - 10.3
+     - 1.734 to 1.751 (low-CSPR)
+     - 5.7
+     - 9.5
+   * - 16-QAM, 14
+     - 1.440 (2-sps), 1.500 (low-CSPR)
+     - 1.7
+     - 7.7
+     - 1.855 to 1.916 (low-CSPR)
+     - 8.1
+     - 14.3
+
+We chose these values:
+
+* ``E64 = 1``. The healthy 64-QAM links read about the same ``K`` with
+  either span (1.40 to 1.41), but with the 16-QAM spans (``E64 = 0``) the
+  gap from the 40 km link to ``ENTER`` is 4.1 standard deviations at 140
+  lanes and 3.6 at 14 lanes. With ``E64 = 1`` every 140-lane gap is 5.9 or
+  more.
+* ``ENTER = 0x176`` (1.461) and ``EXIT = 0x17A`` (1.477), about half way
+  between the healthy links and the false state in standard deviations of
+  each span. The exit lies just above the entry, and leaving on ``K`` needs
+  both.
+
+The 14-lane gaps under five belong to the false state of the low-CSPR build
+(``K`` of 1.494 to 1.511). Its gain has fallen to 0.49 to 0.60 of ``Es``
+there, below ``LOW`` of the power window, so the power test also sends it
+back. ``E64 = 2`` lifts these gaps only to 4.0 and 4.2. In 16-QAM the
+healthy low-CSPR link lies 2.7 (140 lanes) and 1.7 (14 lanes) standard
+deviations below ``ENTER``. This delays an entry but cannot send the link
+back, because leaving on ``K`` also needs the long-span ``K`` above
+``EXIT``, 10.3 and 7.7 standard deviations away. The 2-sps false state of
+16-QAM is not stable in forced DD mode. Its ``K`` falls from 1.52 to 1.46 as
+it converges, below both thresholds, so its gaps are negative and are left
+out of the table. We kept ``LMS_K16`` and the 16-QAM spans.
+
+Start-up rows of 64-QAM, at the reset settings with ``LMS_K64`` and
+``E64`` above, in the form of the 16-QAM table. The reset start writes only
+the order and ``NCO_FREQ``, so the reconstruction also starts from its reset
+settings and the AGC from its reset gain, and it runs 12,000 blocks. The
+preload is the firmware candidate for the link's length with the lowest
+running ``K`` after 300 blocks with the LMS frozen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Start
+     - DD from block (changes)
+     - Gain, MSE (dB), K
+     - Result
+   * - 40 km, 2-sps
+     - float taps
+     - 182 (1)
+     - 0.960, -17.05, 1.409
+     - pass
+   * - 40 km, 2-sps
+     - reset
+     - 9,993 (13)
+     - 0.890, -11.60, 1.471
+     - fails
+   * - 40 km, 2-sps
+     - preload
+     - 184 (1)
+     - 0.959, -16.83, 1.411
+     - pass
+   * - 40 km, 2-sps
+     - false state
+     - 1,000 (4)
+     - 0.864, -11.76, 1.456
+     - fails
+   * - 40 km, low-CSPR
+     - float taps
+     - 181 (1)
+     - 0.969, -17.27, 1.405
+     - pass
+   * - 40 km, low-CSPR
+     - reset
+     - 5,847 (11)
+     - 0.811, -11.07, 1.450
+     - fails
+   * - 40 km, low-CSPR
+     - preload
+     - 187 (1)
+     - 0.901, -13.75, 1.428
+     - fails
+   * - 40 km, low-CSPR
+     - false state
+     - 1,000 (4)
+     - 0.868, -12.20, 1.451
+     - fails
+   * - 2 km, 2-sps
+     - float taps
+     - 180 (1)
+     - 0.979, -18.21, 1.401
+     - pass
+   * - 2 km, 2-sps
+     - reset
+     - 8,160 (11)
+     - 0.866, -11.53, 1.462
+     - fails
+   * - 2 km, 2-sps
+     - preload
+     - 184 (1)
+     - 0.969, -18.14, 1.401
+     - pass
+   * - 2 km, 2-sps
+     - false state
+     - 3,221 (5)
+     - 0.912, -11.23, 1.465
+     - fails
+
+The thresholds do not make the 64-QAM starts converge. The reset start and
+the false state end in DD mode at -11.1 to -12.2 dB, 5.1 to 7.0 dB above
+the floating-point taps, with the gain 0.6 to 1.5 dB low. Their ``K`` of
+1.45 to 1.47 straddles ``ENTER`` and lies only 0.04 to 0.06 above the
+healthy links, five to seven standard deviations of the short span, so no
+entry threshold can keep five from both. The low-CSPR preload ends 3.5 dB
+above its first row. At 14 lanes the reset start of
+the 40 km link stays in radius-directed mode for 12,000 blocks with ``K``
+above 1.8 (``make test``, ``qam64_14``).
 
 Tap guard
 ---------

@@ -512,7 +512,8 @@ Monitors
 --------
 
 ``AGC_GAIN``, ``CARRIER_EST``, ``MSE``, ``SNR_DB``, ``CPR_PHASE``, ``LMS_Z2``,
-``LMS_Z4``, ``STATUS.DD_MODE``, ``STATUS.ACTIVE_BANK`` and ``STATUS.CDC_BANK``
-return their inputs in the access cycle, zero-extended. ``STATUS.CDC_BANK``
+``LMS_Z4``, ``STATUS.DD_MODE``, ``STATUS.MODE_HOLD``, ``STATUS.ACTIVE_BANK``
+and ``STATUS.CDC_BANK`` return their inputs in the access cycle,
+zero-extended. ``STATUS.CDC_BANK``
 reads zero when ``CDC = 0``. The units update these once per valid block and
 set their reset values.

@@ -36,7 +36,8 @@ module bqk_regs_formal
     input logic [      MSE_W-1:0] i_mse,
     input logic [           15:0] i_snr_db,
     input logic [    PHASE_W-1:0] i_cpr_phase,
-    input logic                   i_dd_mode
+    input logic                   i_dd_mode,
+    input logic                   i_mode_hold
 );
 
   // REGISTER ADDRESSES
@@ -127,6 +128,7 @@ module bqk_regs_formal
       .i_snr_db           (i_snr_db),
       .i_cpr_phase        (i_cpr_phase),
       .i_dd_mode          (i_dd_mode),
+      .i_mode_hold        (i_mode_hold),
       .i_lms_z2           ('0),
       .i_lms_z4           ('0),
       .o_cdc_coef_wr      (),

@@ -51,7 +51,8 @@ module bqk_regs_formal_tb;
       .i_mse          (events[MSE_W-1:0]),
       .i_snr_db       (events[31:16]),
       .i_cpr_phase    (events[PHASE_W-1:0]),
-      .i_dd_mode      (events[14])
+      .i_dd_mode      (events[14]),
+      .i_mode_hold    (events[15])
   );
 
   function automatic logic chance(input int unsigned percent);
