@@ -34,6 +34,7 @@ MF_MAX = 65535 << 16
 
 FORCE_RD = 1
 FORCE_DD = 2
+MODE_REASONS = ("mse", "k", "power", "forced")
 
 
 # SETTINGS
@@ -57,8 +58,8 @@ class LmsConfig:
     guard_holdoff: int = 32
     k16_enter: int = 0x188  # thresholds of K, unsigned 2.8
     k16_exit: int = 0x192
-    k64_enter: int = 0x196
-    k64_exit: int = 0x1A0
+    k64_enter: int = 0x176
+    k64_exit: int = 0x17A
 
 
 @dataclass
@@ -146,8 +147,9 @@ LMS_K_BIN = (396, 410)  # K of 1.547 and 1.602, unsigned 2.8
 LMS_K_CLIP = (240, 1008)  # |z|^2 of 3 Es, LSB 2^-3
 LMS_RING_FLOOR = 3277  # ring errors clipped at 0.8 of the block power
 RUNNING_SHIFT = 4  # running output power over 16 blocks
-LONG_SPAN = 4000  # symbols of the running means
+LONG_SPAN = 4000  # symbols of the running means in 16-QAM
 SHORT_SPAN = 1000
+E64 = 1  # added to both span shifts in 64-QAM
 MEANS_DELAY = 2  # cycles from the running means to the comparisons
 RING_OFFSET_DELAY = 3  # cycles from a block on i_zc to its ring offset load
 RING_OFFSET_DELAY_AVERAGED = 5  # the same where the sums are averaged (NF > 0)
@@ -402,24 +404,27 @@ def lms_rd_error(a, b, qam64, power_n, offset=0):
 
 @dataclass
 class KStats:
-    """Running means of one span reduced for the comparisons with K."""
+    """Running means of one span reduced for the comparisons with K. Only a
+    filled span is below or above a threshold, and the bin flags need the
+    loaded bit alone."""
     x4: int = 0
     y: int = 0
     loaded: bool = False
+    filled: bool = False
 
     def below(self, kappa):
-        return self.loaded and (self.x4 << 16) < kappa * self.y
+        return self.filled and (self.x4 << 16) < kappa * self.y
 
     def above(self, kappa):
-        return self.loaded and (self.x4 << 16) > kappa * self.y
+        return self.filled and (self.x4 << 16) > kappa * self.y
 
     def at_least(self, kappa):
         return self.loaded and (self.x4 << 16) >= kappa * self.y
 
 
-def k_stats(a2, a4, shift, loaded):
+def k_stats(a2, a4, shift, loaded, filled):
     x2 = min(a2 >> (shift + 7), 65535)
-    return KStats(a4 >> shift, x2 * x2, loaded)
+    return KStats(a4 >> shift, x2 * x2, loaded, loaded and filled)
 
 
 def running_mean(acc, value, shift, loaded):
@@ -611,6 +616,7 @@ class LmsOut:
     upd_delta_q: np.ndarray = None
     z2_mean: int = 0
     z4_mean: int = 0
+    mode_hold: int = 0
 
 
 @dataclass
@@ -646,8 +652,9 @@ class Equalizer:
         self.err_symbols = lanes // 14
         self.hist = -(-24 // lanes)
         self.recip = (2 ** 17 + self.symbols) // (2 * self.symbols)
-        self.long_shift = span_shift(LONG_SPAN, self.symbols)
-        self.short_shift = span_shift(SHORT_SPAN, self.symbols)
+        self.spans = {order: (span_shift(LONG_SPAN, self.symbols) + order * E64,
+                              span_shift(SHORT_SPAN, self.symbols) + order * E64)
+                      for order in (0, 1)}  # NL, NS by QAM64
         self.rd_extra = max(span_shift(70, lanes), 0)  # RD step slowed by 4 at 14 lanes, 0 at 140
         self.ring_shift = span_shift(RING_POWER_SPAN, self.symbols)
         self.offset_shift = span_shift(OFFSET_SPAN, self.err_symbols)
@@ -669,13 +676,18 @@ class Equalizer:
         self.shift_log = {}
         self.ms = {}
         self.mode_log = {}
-        self.means_log = {}
+        self.hold_log = {}  # cycle: H as held
+        self.means_log = {}  # cycle: (A2L, A4L, A2S, A4S), loaded, order, fill count as held
         self.offset_loads = {}
         self.statistics = {"updates": 0, "shifts": 0, "slips": 0, "mode_changes": 0,
                            "saturations": 0, "swaps": 0, "dd_blocks": 0, "rd_blocks": 0,
                            "frozen": 0, "suppressed": 0, "held": 0, "cancelled": 0, "upper_rail": 0,
-                           "lower_rail": 0}
+                           "lower_rail": 0, "mse_k_changes": 0, "mode_held_blocks": 0}
+        self.statistics.update({f"{reason}_changes": 0 for reason in MODE_REASONS})
         self.events = []  # (cycle, text) of notable events
+        self.mode_reasons = []  # (cycle, reason) of every mode change
+        self.zc_blocks = 0  # valid blocks on i_zc
+        self.change_blocks = {}  # cycle of a mode change: its valid block number
         self.mode_change = 0
         self.decision = 0
         self._reset_state(hard=True)
@@ -692,8 +704,8 @@ class Equalizer:
         self.power_loaded = False
         self.running = 0
         self.running_loaded = False
-        self.means = [0, 0, 0, 0]  # A2L, A4L, A2S, A4S
-        self.means_loaded = False
+        self._clear_means()
+        self.mode_hold = 0
         self.ring_offset = 0
         self.ring_sums = [0, 0]
         self.ring_power = 0
@@ -707,8 +719,24 @@ class Equalizer:
             self.mse_qam64 = 0
             self.demap_active = DemapConfig()
             self.lms_active = clamp_lms(LmsConfig())
+            self.lms_qam64 = 0
             self.flag_swap = 0
             self.flag_slip = 0
+
+    def _clear_means(self):
+        self.means = [0, 0, 0, 0]  # A2L, A4L, A2S, A4S
+        self.means_loaded = False
+        self.means_order = 0  # QAM64 of the block that loaded them
+        self.fill = 0
+
+    @property
+    def long_shift(self):
+        """NL of the order of the running means."""
+        return self.spans[self.means_order][0]
+
+    @property
+    def short_shift(self):
+        return self.spans[self.means_order][1]
 
     def _initial_outputs(self):
         view = self.bank.view()
@@ -931,21 +959,36 @@ class Equalizer:
         entry = self.means_log.get(c)
         if entry is None:
             return KStats(), KStats()
-        (a2l, a4l, a2s, a4s), loaded = entry
-        return (k_stats(a2l, a4l, self.long_shift, loaded),
-                k_stats(a2s, a4s, self.short_shift, loaded))
+        (a2l, a4l, a2s, a4s), loaded, order, fill = entry
+        long_shift, short_shift = self.spans[order]
+        return (k_stats(a2l, a4l, long_shift, loaded, fill >= 1 << long_shift),
+                k_stats(a2s, a4s, short_shift, loaded, fill >= 1 << short_shift))
 
     def _lms_block(self, c, cur, pending, any_reset):
         zc = cur.cpr
+        before = self.lms_active
+        order_change = False
         if zc.apply:
             self.lms_active = clamp_lms(pending.lms)
+            order_change = pending.demap.qam64 != self.lms_qam64
+            self.lms_qam64 = pending.demap.qam64
         settings = self.lms_active
+        automatic = settings.force_mode not in (FORCE_RD, FORCE_DD)
+        returning = bool(zc.apply) and automatic and before.force_mode in (FORCE_RD, FORCE_DD)
         mode = self.mode
         self.mode_log[c] = mode
-        self.means_log[c] = (tuple(self.means), self.means_loaded)
+        self.hold_log[c] = self.mode_hold
+        self.means_log[c] = (tuple(self.means), self.means_loaded, self.means_order, self.fill)
         self.mode_change = 0
+        held = self.mode_hold != 0 or returning
+        hold_load = 1 << self.spans[self.lms_qam64][1]
+
+        # The order change clears the means in the tagged cycle, valid or not
+        if order_change:
+            self._clear_means()
         if zc.valid and not any_reset:
             u = zc.block
+            self.zc_blocks += 1
             power_n = block_power(zc.y_i, zc.y_q, self.symbols)
             self.ring_power = running_mean(self.ring_power, power_n, self.ring_shift,
                                            self.ring_power_loaded)
@@ -954,6 +997,7 @@ class Equalizer:
             long_k, short_k = self.k_view(c - MEANS_DELAY)
             k_bin = int(long_k.at_least(LMS_K_BIN[zc.qam64]))
             self.statistics["dd_blocks" if mode else "rd_blocks"] += 1
+            self.statistics["mode_held_blocks"] += int(held)
             self.gradients[u] = self._gradient(u, zc, mode, settings, c, power_r, k_bin)
             self.gradients[u]["held"] = int(self.reset_hold != 0)
             if u in self.ms:
@@ -970,16 +1014,23 @@ class Equalizer:
                 k_enter, k_exit = settings.k64_enter, settings.k64_exit
             else:
                 k_enter, k_exit = settings.k16_enter, settings.k16_exit
+
+            # SWITCH RULE
+            reason = "forced"
             if settings.force_mode == FORCE_RD:
                 new_mode = 0
             elif settings.force_mode == FORCE_DD:
                 new_mode = 1
             elif mode == 0:
-                new_mode = int(cur.mse.mse < settings.mse_enter and short_k.below(k_enter)
-                               and inside)
+                # An entry passes all three tests and is logged under the MSE
+                reason = "mse"
+                new_mode = int(not held and cur.mse.mse < settings.mse_enter
+                               and short_k.below(k_enter) and inside)
             else:
-                new_mode = int(not (cur.mse.mse > settings.mse_exit or long_k.above(k_exit)
-                                    or below))
+                leave_mse = not held and cur.mse.mse > settings.mse_exit
+                leave_k = not held and long_k.above(k_exit) and short_k.above(k_enter)
+                reason = "power" if below else "mse" if leave_mse else "k"
+                new_mode = int(not (below or leave_mse or leave_k))
 
             # RUNNING POWER
             if self.running_loaded:
@@ -990,20 +1041,52 @@ class Equalizer:
                 self.running_loaded = True
 
             # RUNNING MEANS
+            if not self.means_loaded:
+                self.means_order = self.lms_qam64
+            long_shift, short_shift = self.spans[self.means_order]
             fourth = block_fourth(zc.y_i, zc.y_q, self.symbols, zc.qam64)
-            shifts = (self.long_shift, self.long_shift, self.short_shift, self.short_shift)
+            shifts = (long_shift, long_shift, short_shift, short_shift)
             values = (power_n, fourth, power_n, fourth)
             self.means = [running_mean(acc, value, shift, self.means_loaded)
                           for acc, value, shift in zip(self.means, values, shifts)]
             self.means_loaded = True
+            self.fill = min(self.fill + 1, 1 << long_shift)
 
             if self.reset_hold:
                 self.reset_hold -= 1
+
+            # MODE HOLD
+            if new_mode != mode and automatic:
+                self.mode_hold = hold_load
+            elif returning:
+                self.mode_hold = hold_load
+            elif self.mode_hold:
+                self.mode_hold -= 1
+
             if new_mode != mode:
                 self.mode = new_mode
                 self.mode_change = 1
                 self.statistics["mode_changes"] += 1
-                self.events.append((c, f"LMS mode {'DD' if new_mode else 'RD'}"))
+                self.statistics[f"{reason}_changes"] += 1
+                self.statistics["mse_k_changes"] += int(reason in ("mse", "k"))
+                self.mode_reasons.append((c, reason))
+                self.change_blocks[c] = self.zc_blocks
+                self.events.append((c, f"LMS mode {'DD' if new_mode else 'RD'} by {reason}"))
+        elif returning:
+            self.mode_hold = hold_load
+
+    def mse_k_gaps(self):
+        """Valid blocks from each automatic change to the next one by the
+        MSE or K."""
+        gaps = []
+        last = None
+        for cycle, reason in self.mode_reasons:
+            block = self.change_blocks[cycle]
+            if last is not None and reason in ("mse", "k"):
+                gaps.append(block - last)
+            if reason != "forced":
+                last = block
+        return gaps
 
     def _gradient(self, u, zc, mode, settings, c, power_n, k_bin):
         ffe = self.ffe_blocks.get(u)
@@ -1128,7 +1211,8 @@ class Equalizer:
         out.demap = demap
 
         # LMS
-        lms = LmsOut(dd_mode=self.mode, mode_change=self.mode_change)
+        lms = LmsOut(dd_mode=self.mode, mode_change=self.mode_change,
+                     mode_hold=int(self.mode_hold != 0))
         lms.z2_mean = self.means[0] >> self.long_shift
         lms.z4_mean = self.means[1] >> (self.long_shift - 6)
         lms.slip = self.bank_events.get(c - 1, {}).get("slip", 0) if self.quiet(c - 1, c, True) else 0
@@ -1171,8 +1255,8 @@ class Equalizer:
         old = c - self.KEEP
         for log in (self.resets, self.x_log, self.views, self.bank_events, self.ffe_blocks,
                     self.cpr_blocks, self.demap_blocks, self.mf_log, self.gradients,
-                    self.power_log, self.shift_log, self.ms, self.mode_log, self.means_log,
-                    self.offset_loads):
+                    self.power_log, self.shift_log, self.ms, self.mode_log, self.hold_log,
+                    self.means_log, self.offset_loads):
             for key in [key for key in log if key < old]:
                 del log[key]
 

@@ -62,6 +62,7 @@ STATUS_DD_MODE = 1 << 2
 STATUS_SOFT_RST = 1 << 3
 STATUS_ACTIVE_BANK = 1 << 4
 STATUS_CDC_BANK = 1 << 5
+STATUS_MODE_HOLD = 1 << 6
 BUILD_CDC = 1 << 17
 
 IRQ_LOST_VALID = 0
@@ -103,7 +104,7 @@ SHADOWS = {
     MSE_CTRL: (6, 0xF),
     LMS_POWER_WINDOW: (0x8028, 0xFFFF),
     LMS_K16: (0x01920188, 0x03FF03FF),
-    LMS_K64: (0x01A00196, 0x03FF03FF),
+    LMS_K64: (0x017A0176, 0x03FF03FF),
 }
 
 # Read-write registers that take effect at once: reset value and writable bits
@@ -281,6 +282,7 @@ class RegsInputs:
     snr_db: int = 0
     cpr_phase: int = 0
     dd_mode: int = 0
+    mode_hold: int = 0  # o_mode_hold of the LMS engine
     cdc_bank: int = 0  # bank in use (o_active_bank of the compensator)
     cdc_sat: int = 0
     cdc_rdata: int = 0  # CDC_DATA word of the coefficient at CDC_INDEX
@@ -360,7 +362,8 @@ class RegsModel:
                 | (inputs.dd_mode & 1) * STATUS_DD_MODE
                 | self.soft_rst * STATUS_SOFT_RST
                 | (inputs.active_bank & 1) * STATUS_ACTIVE_BANK
-                | (inputs.cdc_bank & self.cdc) * STATUS_CDC_BANK)
+                | (inputs.cdc_bank & self.cdc) * STATUS_CDC_BANK
+                | (inputs.mode_hold & 1) * STATUS_MODE_HOLD)
 
     def read_value(self, address, inputs):
         if address == ID:
