@@ -137,8 +137,8 @@ class TopModel:
             tap_sat=current.bank.tap_sat, agc_gain=ingress.extra.get("gain", 0x100),
             carrier_level=carrier.extra.get("level", 0), mse=current.mse.mse,
             snr_db=current.mse.snr_db, cpr_phase=current.cpr.theta,
-            dd_mode=current.lms.dd_mode, lms_z2=current.lms.z2_mean,
-            lms_z4=current.lms.z4_mean)
+            dd_mode=current.lms.dd_mode, mode_hold=current.lms.mode_hold,
+            lms_z2=current.lms.z2_mean, lms_z4=current.lms.z4_mean)
 
     def step(self, port):
         """One cycle: returns the register outputs, the stream outputs and

@@ -63,6 +63,7 @@ REGS_INPUTS = [
     ("snr_db", "i_snr_db"),
     ("cpr_phase", "i_cpr_phase"),
     ("dd_mode", "i_dd_mode"),
+    ("mode_hold", "i_mode_hold"),
 ]
 # outputs compared in every cycle: model field, handle path
 ALWAYS_COMPARED = [
