@@ -105,13 +105,22 @@ module bqk_demap
     return digit;
   endfunction
 
+  // The digit registers are not reset and can start with several bits set, so
+  // the decode goes through sign and magnitude, where every value selects one
+  // item.
   function automatic logic signed [2:0] digit_value(input digit_t digit);
-    unique case (1'b1)
-      digit.plus_one:  return 3'sd1;
-      digit.plus_two:  return 3'sd2;
-      digit.minus_one: return -3'sd1;
-      digit.minus_two: return -3'sd2;
-      default:         return 3'sd0;
+    logic [2:0] code;
+    code = {
+      digit.minus_one || digit.minus_two,
+      digit.plus_two || digit.minus_two,
+      digit.plus_one || digit.minus_one
+    };
+    unique case (code)
+      3'b001:  return 3'sd1;
+      3'b010:  return 3'sd2;
+      3'b101:  return -3'sd1;
+      3'b110:  return -3'sd2;
+      default: return 3'sd0;
     endcase
   endfunction
 
