@@ -62,7 +62,6 @@ module bqk_tap_bank
   logic                        update;
   logic                        slip;
   logic                        write;
-  logic                        sat_any;
 
   // No tap moves in a soft reset, though swaps and firmware writes still act.
   assign swap = i_apply && (i_cfg.bank_sel != active_r);
@@ -82,11 +81,27 @@ module bqk_tap_bank
     end
   end
 
+  // RANGE TESTS
+  // The sum lies above ACC_MAX exactly when its top two bits are 01 and below
+  // ACC_MIN when they are 10, so no compare follows the adder.
+  logic [FFE_TAPS-1:0] high_i;
+  logic [FFE_TAPS-1:0] low_i;
+  logic [FFE_TAPS-1:0] high_q;
+  logic [FFE_TAPS-1:0] low_q;
+
+  always_comb begin
+    for (int t = 0; t < FFE_TAPS; t++) begin
+      high_i[t] = !upd_sum_i[t][TAP_ACC_W] && upd_sum_i[t][TAP_ACC_W-1];
+      low_i[t]  = upd_sum_i[t][TAP_ACC_W] && !upd_sum_i[t][TAP_ACC_W-1];
+      high_q[t] = !upd_sum_q[t][TAP_ACC_W] && upd_sum_q[t][TAP_ACC_W-1];
+      low_q[t]  = upd_sum_q[t][TAP_ACC_W] && !upd_sum_q[t][TAP_ACC_W-1];
+    end
+  end
+
   // NEXT BANK STATE
   always_comb begin
     active_nxt = swap ? i_cfg.bank_sel : active_r;
     p_nxt      = p_r;
-    sat_any    = 1'b0;
 
     for (int b = 0; b < BANKS; b++) begin
       for (int t = 0; t < FFE_TAPS; t++) begin
@@ -112,21 +127,17 @@ module bqk_tap_bank
     // saturating update
     if (update) begin
       for (int t = 0; t < FFE_TAPS; t++) begin
-        if (upd_sum_i[t] > wide(ACC_MAX)) begin
+        if (high_i[t]) begin
           acc_i_nxt[active_r][t] = ACC_MAX;
-          sat_any = 1'b1;
-        end else if (upd_sum_i[t] < wide(ACC_MIN)) begin
+        end else if (low_i[t]) begin
           acc_i_nxt[active_r][t] = ACC_MIN;
-          sat_any = 1'b1;
         end else begin
           acc_i_nxt[active_r][t] = TAP_ACC_W'(upd_sum_i[t]);
         end
-        if (upd_sum_q[t] > wide(ACC_MAX)) begin
+        if (high_q[t]) begin
           acc_q_nxt[active_r][t] = ACC_MAX;
-          sat_any = 1'b1;
-        end else if (upd_sum_q[t] < wide(ACC_MIN)) begin
+        end else if (low_q[t]) begin
           acc_q_nxt[active_r][t] = ACC_MIN;
-          sat_any = 1'b1;
         end else begin
           acc_q_nxt[active_r][t] = TAP_ACC_W'(upd_sum_q[t]);
         end
@@ -174,9 +185,13 @@ module bqk_tap_bank
 
   // TAPS TO THE FFE
   // Event flags wait one cycle so that they leave with the taps they caused.
-  logic swap_r;
-  logic slip_r;
-  logic sat_r;
+  // The saturation flag is kept per tap and component and ORed after the
+  // register, because the OR over all taps behind the update adders was the
+  // unit's longest path.
+  logic                swap_r;
+  logic                slip_r;
+  logic [FFE_TAPS-1:0] sat_i_r;
+  logic [FFE_TAPS-1:0] sat_q_r;
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < FFE_TAPS; t++) begin
@@ -195,21 +210,23 @@ module bqk_tap_bank
     if (!i_rst_n) begin
       swap_r     <= 1'b0;
       slip_r     <= 1'b0;
-      sat_r      <= 1'b0;
+      sat_i_r    <= '0;
+      sat_q_r    <= '0;
       o_tap_p    <= 1'b0;
       o_tap_swap <= 1'b0;
       o_tap_slip <= 1'b0;
     end else begin
       swap_r     <= swap;
       slip_r     <= slip;
-      sat_r      <= update && sat_any;
+      sat_i_r    <= {FFE_TAPS{update}} & (high_i | low_i);
+      sat_q_r    <= {FFE_TAPS{update}} & (high_q | low_q);
       o_tap_p    <= p_r[active_r];
       o_tap_swap <= swap_r;
       o_tap_slip <= slip_r;
     end
   end
 
-  assign o_tap_sat = sat_r;
+  assign o_tap_sat = |{sat_i_r, sat_q_r};
 
   // SNAPSHOT
   logic                                snap_armed_r;
@@ -257,6 +274,9 @@ module bqk_tap_bank
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  localparam logic signed [TAP_ACC_W:0] SUM_MAX = (TAP_ACC_W + 1)'(ACC_MAX);
+  localparam logic signed [TAP_ACC_W:0] SUM_MIN = (TAP_ACC_W + 1)'(ACC_MIN);
+
   a_no_write_to_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tap_wr |-> i_tap_bank != active_r);
 
@@ -280,6 +300,14 @@ module bqk_tap_bank
     ) - $signed(
         o_tap_i[t]
     ));
+
+    a_range_test_i :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        {high_i[t], low_i[t]} == {upd_sum_i[t] > SUM_MAX, upd_sum_i[t] < SUM_MIN});
+
+    a_range_test_q :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        {high_q[t], low_q[t]} == {upd_sum_q[t] > SUM_MAX, upd_sum_q[t] < SUM_MIN});
   end
 
   a_no_move_in_soft_reset :
