@@ -589,7 +589,7 @@ the pending set may change before the tagged update reaches the port.
 After ``i_rst_n`` the settings are the register reset values (``STEP_K =
 10``, ``FREEZE = 0``, ``FORCE_MODE = 0``, ``GUARD_EN = 0``, ``LEAK_SHIFT =
 0``, ``ENTER = 0x1456``, ``EXIT = 0x2000``, ``LOW = 0x28``, ``HIGH = 0x80``,
-``LMS_K16 = 0x01920188``, ``LMS_K64 = 0x01A00196``, ``THRESH = 64``,
+``LMS_K16 = 0x01920188``, ``LMS_K64 = 0x017A0176``, ``THRESH = 64``,
 ``HOLDOFF = 32``). A soft reset keeps them.
 
 Mode switch
@@ -798,7 +798,9 @@ after every automatic change and every return to automatic. ``H`` is
 
 A change at valid block ``u`` therefore holds the next ``2^NS`` valid
 blocks, and two automatic changes by MSE or ``K`` lie at least ``2^NS + 1``
-valid blocks apart (17 at 140 lanes and 129 at 14 lanes in 16-QAM). The
+valid blocks apart with ``NS`` of 16-QAM (17 at 140 lanes and 129 at 14
+lanes), whatever the order. The 64-QAM hold is longer, but an order change
+during a hold followed by a change by the power loads the 16-QAM length. The
 power below the window still sends a held DD block back to RD, because a
 lost signal must not be tracked, and that change loads the hold again.
 ``o_mode_hold`` is high while ``H`` is not 0, from the cycle after the
@@ -886,12 +888,12 @@ more than 1 dB above it (0.905 and -11.77 dB on the 2-sps link, 0.855 and
      - 1,040 (1), fails
      - 0.795, -8.49, 1.549
    * - gain 0.35
-     - 1,334 (15)
+     - 1,334 (5)
      - 0.898, -11.54, 1.446
      - 1,121 (1)
      - 0.844, -10.00, 1.514
    * - gain 0.5
-     - 909 (13)
+     - 909 (9)
      - 0.902, -11.66, 1.442
      - 828 (1)
      - 0.847, -10.08, 1.510
@@ -933,16 +935,20 @@ more than 1 dB above it (0.905 and -11.77 dB on the 2-sps link, 0.855 and
    * - delay 3T/8
      - 828 (3), fails
      - 0.871, -10.74, 1.465
-     - 1,450 (16), fails
-     - 0.802, -8.94, 1.561
+     - 1,450 (14), fails
+     - 0.795, -8.79, 1.567
    * - false state
      - 1,000 (0)
      - 0.899, -11.50, 1.442
      - 1,928 (3)
      - 0.828, -9.77, 1.530
 
-Both links reached DD mode from every start, from the reset taps at block
-351 and 1,040, and no run settled in a collapsed gain or in the false state.
+The table was run with the mode hold and the exit on both spans. Against
+the rule without them, only the number of changes moved (15 to 5 and 13 to
+9 for the 2-sps starts at a gain of 0.35 and 0.5, 16 to 14 for the
+low-CSPR 3T/8 delay) and the low-CSPR 3T/8 row by 0.16 dB. Both links
+reached DD mode from every start, from the reset taps at block 351 and
+1,040, and no run settled in a collapsed gain or in the false state.
 The low-CSPR link left the false state for RD mode and entered DD mode
 again at block 1,928, with three changes in all. The 2-sps link stayed in
 DD mode, where its false state is not stable, and converged. Seven rows
@@ -957,12 +963,13 @@ error:
   1.44 and 1.50 at the first row).
 * The start 10 dB above the floating-point taps enters DD mode at block 880
   (2-sps) and 2,530 (low-CSPR) and ends 1.08 dB and 1.77 dB above the first
-  row, with the gain within 0.3 dB. The low-CSPR run changes mode 8 times,
-  because its long-span ``K`` of 1.57 sits at the exit threshold while the
-  ISI is still being removed.
-* The 3T/8 delay ends 1.03 dB (2-sps) and 1.23 dB (low-CSPR) above the
-  first row. The low-CSPR run changes mode 16 times near the end, for the
-  same reason (``K`` of 1.56).
+  row, with the gain within 0.3 dB. The low-CSPR run changes mode 8 times
+  and is not in DD mode over all of the last 100 blocks, because its ``K``
+  of 1.57 sits at the exit threshold while the ISI is still being removed.
+  The mode hold keeps these changes at least one short span apart.
+* The 3T/8 delay ends 1.03 dB (2-sps) and 1.39 dB (low-CSPR) above the
+  first row, the low-CSPR run also 0.63 dB low in gain. The low-CSPR run
+  changes mode 14 times near the end, for the same reason (``K`` of 1.57).
 * Forced RD mode at ``k = 10`` rises 1.00 dB on the 2-sps link, on the
   limit of the study. With the taps frozen the same 100-block windows rise
   0.72 dB above the first, so most of the rise is the spread of the link's
@@ -1053,8 +1060,8 @@ values, which are nearly independent, by weighting the variance of the
 linearized ``K`` with ``1/(2^(n+1) - 1)`` for a shift ``n``. The spread of
 the replayed means agrees with it within about 15 %.
 
-The false state does not stay put in forced DD mode. Its gain keeps falling
-(0.73 to 0.63 of ``Es`` at 140 lanes on the 40 km links, 0.60 to 0.40 at 14
+The false state does not stay put in forced DD mode. Its output power keeps
+falling (0.73 to 0.63 of ``Es`` at 140 lanes on the 40 km links, 0.60 to 0.40 at 14
 lanes) and its ``K`` moves with it, so we give its gaps over blocks 200 to
 1,000, 1,000 to 2,000 and 2,000 to 3,000 and quote the smallest. A gap is
 ``(ENTER - K)`` or ``(EXIT - K)`` of the healthy link and ``(K - ENTER)``
@@ -1114,8 +1121,8 @@ We chose these values:
   both.
 
 The 14-lane gaps under five belong to the false state of the low-CSPR build
-(``K`` of 1.494 to 1.511). Its gain has fallen to 0.49 to 0.60 of ``Es``
-there, below ``LOW`` of the power window, so the power test also sends it
+(``K`` of 1.494 to 1.511). Its output power has fallen to 0.49 to 0.60 of
+``Es`` there, below ``LOW`` of the power window, so the power test also sends it
 back. ``E64 = 2`` lifts these gaps only to 4.0 and 4.2. In 16-QAM the
 healthy low-CSPR link lies 2.7 (140 lanes) and 1.7 (14 lanes) standard
 deviations below ``ENTER``. This delays an entry but cannot send the link
@@ -1207,9 +1214,12 @@ the floating-point taps, with the gain 0.6 to 1.5 dB low. Their ``K`` of
 1.45 to 1.47 straddles ``ENTER`` and lies only 0.04 to 0.06 above the
 healthy links, five to seven standard deviations of the short span, so no
 entry threshold can keep five from both. The low-CSPR preload ends 3.5 dB
-above its first row. At 14 lanes the reset start of
-the 40 km link stays in radius-directed mode for 12,000 blocks with ``K``
-above 1.8 (``make test``, ``qam64_14``).
+above its first row. At 14 lanes the reset start of the 40 km link stays in
+radius-directed mode for 12,000 blocks, where the long-span ``K`` has fallen
+only to 1.56, and the false state, whose output power has fallen below the
+window after 3,000 blocks in forced DD mode, is left by the power test 50
+(2-sps) and 62 (low-CSPR) blocks after the return to automatic (``make
+test``, ``qam64_14`` and ``qam64_lowcspr_14``).
 
 Tap guard
 ---------
