@@ -436,6 +436,194 @@ the LMS adapting, the unit bank and plain delays of 24, 14 and 0 samples
 all give -0.06 to -0.08 dB against the build without the compensator, so
 that figure reflects the run's history as well.
 
+Gain behind a scaled bank
+-------------------------
+
+The LMS normalizes its gradient by the power of the FFE input blocks, which
+in a compensated build is measured after the compensator (LMS engine notes,
+section Normalization). A bank with a mean ``|H|²`` other than one scales
+the FFE input, the power estimate and the optimum taps alike, so the loop
+gain does not change. ``test_lms_gain_normalized`` runs the LMS at ``k = 6``
+from a centre spike of 10.0 for 1,200 cycles, first behind the 80 km bank
+and then behind the same bank times 1.6 (mean ``|H|²`` 2.554). The run
+behind the scaled bank ends 2.8 dB (2-sps) and 8.4 dB (low-CSPR) above the
+run behind the unit-power bank, where 1 dB is allowed.
+
+We replayed the test's stimulus and register sequence on the bit-exact
+model of both 14-lane builds, cycle for cycle, in a script outside the
+simulator that is not kept in the repository. It gives the simulator's
+figures (-10.59 and -7.79 dB, -9.74 and -1.39 dB).
+We then ran each bank alone from the same start, once with the same spike
+and once with the spike behind the scaled bank divided by 1.6, so that
+both start from the same output, and logged every term of the LMS per
+block. The table gives each term behind the scaled bank over the same term
+behind the unit-power bank, as means over blocks 200 to 1,212 after the
+APPLY, when the power estimate has settled. The error, the gradient and
+the increment are taken over RD blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term, scaled over unit-power bank
+     - 2-sps, same spike
+     - 2-sps, spike / 1.6
+     - Low-CSPR, same spike
+     - Low-CSPR, spike / 1.6
+   * - Power estimate ``P``
+     - 2.559
+     - 2.559
+     - 2.559
+     - 2.559
+   * - Reciprocal ``T_r·2^-(12+L)``
+     - 0.391
+     - 0.391
+     - 0.391
+     - 0.391
+   * - ``|x|²`` of the gradient window
+     - 2.559
+     - 2.559
+     - 2.560
+     - 2.560
+   * - Error ``e``, RMS
+     - 2.35
+     - 0.99
+     - 2.33
+     - 1.04
+   * - Gradient ``Σ e·conj(x)``, RMS
+     - 3.71
+     - 1.60
+     - 3.60
+     - 1.67
+   * - Tap increment, RMS
+     - 1.45
+     - 0.62
+     - 1.40
+     - 0.65
+   * - Ring power ``Pr``
+     - 2.02
+     - 0.99
+     - 2.53
+     - 1.03
+   * - Running MSE
+     - 3.17
+     - 1.00
+     - 4.23
+     - 1.07
+   * - RD errors clipped to 12 bits, unit and scaled bank
+     - 0 and 5.7 %
+     - 0 and 0 %
+     - 2.2 and 26.7 %
+     - 2.2 and 2.5 %
+   * - MSE at the end, unit and scaled bank (dB)
+     - -10.59 and -7.47
+     - -10.59 and -11.12
+     - -9.74 and -1.71
+     - -9.74 and -9.63
+
+No compensator product or output, no soft symbol and no tap saturated in
+any run. The K bin was 0 in every block of every run, because the
+long-span ``K`` stayed below the bin threshold, still rising from the start
+of the stream.
+
+With the spike divided by 1.6 the power and its reciprocal follow the bank,
+the gradient grows by 1.6 and the tap increment shrinks by 1.6, as the taps
+do. Every term formed from the FFE output (the error, the ring power, the
+ring offset, the common-scale term and the MSE) is the same up to the noise
+of the run. In nine blocks of ten the tracker phase of the two runs differs
+by less than 6 degrees (2-sps) and 10 degrees (low-CSPR), with a mean
+within 1.3 degrees of zero, because RD mode leaves the common phase of the
+taps free and the two runs drift apart. The
+normalization therefore works as specified.
+
+With the same spike the output starts 1.6 times too high. The terms formed
+from the output are in absolute units, so the RD error grows as
+``Pr^1.5`` before its clip, and the running MSE and the running power keep
+the engine in RD mode until the common-scale term has brought the gain
+down. The RD error is
+formed as ``sat12(rnd(a·r))``, which is sized for an output power near
+``Es`` (LMS engine notes, section Radius-directed error). The low-CSPR run
+starts at 1.8 ``Es`` behind the unit-power bank and reaches 2.9 to 4.1
+``Es`` behind the scaled bank, where 22 to 35 % of the error symbols are
+clipped. The clipped errors lose most of their component along ``z``. Over
+blocks 200 to 600 after the APPLY the mean of ``Σ Re(e·z*)`` per block is
+-97,000 against -814,000 for the same errors unclipped, most of it from the
+common-scale term, and the ring offset, formed from the unclipped ring
+errors, no longer cancels the ring term along ``z``. The gain then stalls
+near 4 ``Es`` in RD mode. The 2-sps run sits at 1.7 to 2.1 ``Es`` with 5
+to 7 % clipped, keeps a third to a half of that pull and comes down, but
+not within 1,200 cycles.
+
+We tried three changes of the RD error in a copy of the model on the test's
+sequence. The LMS engine notes are unchanged. The exponent form is
+``E = 2·max(0, l(Pr) - l(Es·2^14))`` with ``l`` the bit length, the error
+``sat12(rnd_{7+Q+E}(a·r))`` and the update shift ``R = L + k - 17 - E``,
+with ``E`` at most 6 so that ``R`` stays positive. The error then stays
+within about 1.4 times its size at ``Es`` whatever the output power, and
+the shift gives it back its weight in the update.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model run of the test's sequence (MSE in dB)
+     - 2-sps, unit bank
+     - 2-sps, scaled bank
+     - Low-CSPR, unit bank
+     - Low-CSPR, scaled bank
+   * - As specified
+     - -10.59
+     - -7.79
+     - -9.74
+     - -1.39
+   * - As specified, 2,400 cycles a bank
+     - -11.01
+     - -10.18
+     - -10.45
+     - -3.78
+   * - Spike divided by 1.6 behind the scaled bank
+     - -10.59
+     - -10.83
+     - -9.74
+     - -9.42
+   * - RD error not clipped
+     - -10.59
+     - -9.62
+     - -10.10
+     - -8.21
+   * - RD error not clipped, 2,400 cycles a bank
+     - -11.01
+     - -10.58
+     - -10.74
+     - -9.51
+   * - RD error with the exponent ``E``
+     - -10.59
+     - -9.65
+     - -10.00
+     - -8.03
+   * - RD error with the exponent ``E``, 2,400 cycles a bank
+     - -11.01
+     - -10.69
+     - -10.68
+     - -9.31
+   * - RD error times ``Es/Pr``
+     - -10.60
+     - -8.22
+     - -9.67
+     - -4.39
+
+The failure of ``test_lms_gain_normalized`` is therefore not in the
+normalization. Its scaled run starts 4.1 dB above the right output power,
+from which RD mode recovers slowly at 14 lanes, and in the low-CSPR build
+the clip of the RD error at that power removes the pull on the gain. An
+error without the clip, or with the exponent, ends the stall, but neither
+brings the low-CSPR run within 1 dB in 1,200 cycles. What remains is the
+recovery from a start above steady state, as in the start-up tests.
+``test_lms_gain_scaled_preload`` runs the same sequence with the spike
+divided by 1.6, as firmware scales a preload with its bank, and so checks
+the normalization alone. In the simulator it ends at -10.59 and -10.82 dB
+(2-sps) and -9.74 and -9.41 dB (low-CSPR) behind the unit-power and the
+scaled bank, as in the model (``make test``, ``cdc_14`` and
+``cdc_lowcspr_14``).
+
 Synthesis
 ---------
 

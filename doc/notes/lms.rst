@@ -727,9 +727,9 @@ cycle ``c - 2``, which is after the valid blocks on ``i_zc`` up to cycle
 ``c - 3``. ``Y`` is therefore one squaring of a 16-bit value in the
 pipeline, and the product with ``κ``, which comes from the block's own
 settings, and the comparison form one carry-save tree with its final add.
-For the tagged block of an apply that changes ``QAM64`` and the block
-after it, that state is still the old order's means, compared with the new
-order's thresholds. A span that is not filled takes no decision: as held in cycle ``c - 2``,
+For the tagged block of an apply that changes ``QAM64`` and the two
+blocks after it, that state is still the old order's means and fill count,
+compared with the new order's thresholds. A span that is not filled takes no decision: as held in cycle ``c - 2``,
 the short-span K is neither below nor above any threshold until the short
 span is filled, and the long-span K is not above any threshold until the
 long span is filled. The bin flags need only the loaded bit, and are 0

@@ -428,12 +428,12 @@ async def test_swap_next_to_slip(dut):
 
 
 # LMS LOOP GAIN AFTER THE COMPENSATOR
-@cocotb.test(skip=CI_ONLY)
-async def test_lms_gain_normalized(dut):
-    """LMS at k = 6 from a reset FFE bank, once behind the 80 km bank and
-    once behind the same bank scaled by 1.6 (mean |H|^2 about 2.56). The
-    LMS normalizes by the power of its own input blocks, after the
-    compensator, so both runs settle alike and no tap saturates."""
+async def gain_runs(dut, scaled_preload):
+    """LMS at k = 6 from a centre spike, once behind the 80 km bank and once
+    behind the same bank scaled by 1.6 (mean |H|^2 about 2.56), with the
+    checks of both gain tests. With ``scaled_preload`` the spike behind the
+    scaled bank is divided by 1.6, so both runs start from the same output."""
+    # Both tests use one env name, so they see the same stimulus
     env = await cdc_env(dut, "LMS gain after the compensator", 2400 * LANES // 2)
     cycles = 1200
     phases = []
@@ -442,7 +442,8 @@ async def test_lms_gain_normalized(dut):
     for bank, gain in ((1, 1.0), (0, 1.6)):
         coef_i, coef_q = reach_bank(gain)
         await env.load_cdc_bank(bank, coef_i, coef_q)
-        await env.load_bank(bank, spike_taps(value=10.0), p=0)
+        spike = 10.0 / gain if scaled_preload else 10.0
+        await env.load_bank(bank, spike_taps(value=spike), p=0)
         start = env.cycle
         await env.apply({rm.CDC_CTRL: bank, rm.FFE_CTRL: bank,
                          rm.LMS_CTRL: top.lms_ctrl(step_k=6)})
@@ -465,7 +466,6 @@ async def test_lms_gain_normalized(dut):
                        "tap_sat": irq >> rm.IRQ_TAP_SAT & 1})
         env.dut._log.info(f"bank gain {gain}: {phases[-1]}")
     statistics = dict(env.model.equalizer.statistics)
-    await finish(env)
     first, second = phases
     ratio_in = second["input"] / first["input"]
     ratio_out = second["output"] / first["output"]
@@ -473,6 +473,7 @@ async def test_lms_gain_normalized(dut):
     dut._log.info(f"power ratio at the compensator input {ratio_in:.3f}, at its output "
                   f"{ratio_out:.3f}, in the LMS normalization {ratio_lms:.3f}, MSE {first['mse_db']:.2f} and {second['mse_db']:.2f} dB, "
                   f"model {statistics}")
+    await finish(env)
     assert abs(ratio_in - 1.0) < 0.1, f"input power ratio {ratio_in:.3f}"
     assert abs(ratio_out / second["mean_h2"] - 1.0) < 0.15, \
         f"output power ratio {ratio_out:.3f} against mean |H|^2 {second['mean_h2']:.3f}"
@@ -482,6 +483,23 @@ async def test_lms_gain_normalized(dut):
     assert abs(second["mse_db"] - first["mse_db"]) < 1.0, \
         f"MSE {second['mse_db']:.2f} dB behind the scaled bank, {first['mse_db']:.2f} dB behind " \
         f"the unit-power bank"
+
+
+@cocotb.test(skip=CI_ONLY)
+async def test_lms_gain_normalized(dut):
+    """The same centre spike behind both banks, so the run behind the scaled
+    bank starts with 1.6 times the output gain. The LMS normalizes by the
+    power of its own input blocks, after the compensator, so both runs
+    settle alike and no tap saturates."""
+    await gain_runs(dut, scaled_preload=False)
+
+
+@cocotb.test(skip=CI_ONLY)
+async def test_lms_gain_scaled_preload(dut):
+    """The spike behind the scaled bank divided by 1.6, as firmware scales a
+    preload with the bank, so both runs start from the same output and
+    differ only in the power at the LMS input."""
+    await gain_runs(dut, scaled_preload=True)
 
 
 # GAPS AND RESETS
