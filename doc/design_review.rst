@@ -10,7 +10,8 @@ DR-21 to DR-25. A check of the radius-directed change, the output prefetch
 and the dispersion compensation option added DR-26 to DR-30, and the
 measurements of the same changes added DR-31 to DR-33. A check of the mode
 switch statistic and the gain-neutral radius-directed error added DR-34 to
-DR-39. Each row gives the failing case, its severity, the fix or the reason
+DR-39, and a check of the mode hold and of the convergence measurement
+behind the 80 km bank added DR-40 to DR-43. Each row gives the failing case, its severity, the fix or the reason
 for none, and the test or run that covers it.
 
 .. list-table::
@@ -317,8 +318,13 @@ for none, and the test or run that covers it.
        LMS at k = 6 with a bank whose mean ``|H|²`` is not one, bit for bit
        against the model. The normalization follows the power after the
        compensator, but in both builds the run behind the scaled bank ends
-       more than the allowed 1 dB above the run behind a unit-power bank.
-       Both runs are listed as known failing.
+       more than the allowed 1 dB above the run behind a unit-power bank,
+       because it starts from the same spike, 1.6 times too high, and the
+       clip of the radius-directed error removes the pull on the gain.
+       Both runs are listed as known failing. ``test_lms_gain_scaled_preload``
+       scales the spike with the bank and passes in the low-CSPR build
+       (-9.74 and -9.41 dB) and matches the model in the 2-sps build
+       (-10.59 and -10.82 dB).
    * - DR-31
      - The floating-point receiver's half-band interpolator had a pass band
        edge four times the design's and no unit-gain constraint at DC, so
@@ -429,3 +435,49 @@ for none, and the test or run that covers it.
        blocks just before symbol 30,000 within 1 dB of the steady state
        that the LMS holds from the least-squares taps.
      - ``convergence_140`` and ``convergence_lowcspr_140``.
+   * - DR-40
+     - A reload of the long-span means at an entry locks in a lucky entry,
+       and a hold of one long span after it lets a false or stalled state
+       stay for 64 to 103 blocks at 140 lanes.
+     - high
+     - No reload. Leaving on ``K`` needs the long-span ``K`` above ``EXIT``
+       and the short-span ``K`` above ``ENTER``, and every automatic change
+       starts a hold of one short span in which the MSE and ``K`` change
+       nothing. A power below the window still leaves at once.
+     - ``mode_hold_14`` and ``mode_hold_lowcspr_14``
+       (``test_short_low_long_high``, ``test_lucky_entry_left_after_hold``,
+       ``test_power_loss_in_hold``), the proof ``formal-lms_mode-prove``
+       that two changes by MSE or ``K`` lie a hold apart, and ``cdc_14::test_throughput_latency``, which made 231 mode
+       changes before the hold and makes 13 now.
+   * - DR-41
+     - A return to automatic after ranking preloads leaves on a long-span
+       ``K`` that still holds the poor candidates, and after a soft reset the
+       means judge from one block.
+     - medium
+     - A return to automatic starts a hold, and after either reset a span
+       takes no decision until it has been filled once.
+     - ``mode_hold_14`` and ``mode_hold_lowcspr_14`` (``test_forced_return_hold``,
+       ``test_soft_reset_fill``, ``test_qam_order_in_hold``), and the same proof.
+   * - DR-42
+     - The 64-QAM thresholds of ``K`` were carried over from 16-QAM, with
+       little room between a healthy link and the states to reject.
+     - medium
+     - ``LMS_K64`` was chosen on three 64-QAM links and the 64-QAM spans are
+       twice as long. The LMS notes give the gaps of each order in standard
+       deviations of each span. The 16-QAM low-CSPR link lies 2.7 (140
+       lanes) and 1.7 (14 lanes) standard deviations below ``ENTER``, which
+       delays an entry, and the 16-QAM spans were kept, because longer ones
+       delay the entry that the 40 km convergence counts.
+     - ``make lms-startup`` (the 64-QAM rows and the spread of ``K``),
+       ``qam64_14`` and ``qam64_lowcspr_14``, ``qam64_target_140`` and
+       ``qam64_target_lowcspr_140``. The 64-QAM start from reset and the
+       64-QAM false state do not converge in the study and are listed as
+       known failing.
+   * - DR-43
+     - Read as a sum over the error symbols, the gradient would make the
+       loop gain per block ten times larger at 140 lanes than at 14.
+     - low
+     - None needed. The design takes the mean over the error symbols times
+       a constant, as the LMS notes and the stability table state.
+     - ``convergence_140`` and ``convergence_lowcspr_140`` and the k = 6
+       runs of ``lms_target_140`` and ``lms_target_lowcspr_140``.

@@ -9,6 +9,8 @@ from model import regs as rm
 from model import stimulus
 from test_lowcspr import LANES, SEED, SYMBOLS, link_env, lms_ctrl
 
+SHORT_SPAN_BLOCKS = 1 << int(round(np.log2(1000 / SYMBOLS)))  # short span of K in 16-QAM
+
 
 # MODEL EVENTS
 def count_register_events(env):
@@ -262,20 +264,24 @@ async def test_clear_counters(dut):
     """CMD.CLEAR_COUNTERS under traffic with clips, floor hits, gaps, drops
     and mode changes, so that clears meet increments; the counters against
     the model once the pipeline is idle, then a clear of an idle pipeline."""
-    # The widest power window leaves the mode to the MSE thresholds alone
+    # The widest power window and K thresholds leave the mode to the MSE
+    # thresholds alone. The entry is made on the link before the rail bursts,
+    # because it waits for the short span of K to fill and the bursts then
+    # hold the running power above the widest window. The exit after the
+    # last clear comes once the hold of the entry has ended.
     env = await link_env(dut, "clear counters", 900 * SYMBOLS, tready=0.6,
                          settings={rm.LMS_MSE_ENTER: 0xFFF0, rm.LMS_MSE_EXIT: 0xFFFF,
-                                   rm.LMS_POWER_WINDOW: 0xFF00})
+                                   rm.LMS_POWER_WINDOW: 0xFF00, rm.LMS_K16: 0x03FF03FF})
     events = count_register_events(env)
+    await env.cycles(120 + SHORT_SPAN_BLOCKS)
+    await wait_mode_hold(env)
     env.background = rail_source(env, env.link.codes, 4)
-    await env.cycles(120)
-    await env.apply({rm.LMS_MSE_ENTER: 0x0008, rm.LMS_MSE_EXIT: 0x0010})
     await env.cycles(60)
     for _ in range(6):
         await env.write(rm.CMD, rm.CMD_CLEAR_COUNTERS)
         await env.cycles(int(env.rng.integers(2, 20)))
     await env.write(rm.CMD, rm.CMD_CLEAR_COUNTERS)
-    await env.apply({rm.LMS_MSE_ENTER: 0xFFF0, rm.LMS_MSE_EXIT: 0xFFFF})
+    await env.apply({rm.LMS_MSE_ENTER: 0x0008, rm.LMS_MSE_EXIT: 0x0010})
     await env.cycles(80)
     env.background = env.idle_source()
     await env.drain()
@@ -292,6 +298,15 @@ async def test_clear_counters(dut):
     assert not empty, f"no count after the last clear in {empty}"
     assert events["clear_with_increment"] >= 3, "fewer than three clears met an increment"
     assert not any(cleared.values()), f"counters after an idle clear {cleared}"
+
+
+async def wait_mode_hold(env):
+    """Wait until STATUS.MODE_HOLD clears."""
+    for _ in range(2 * SHORT_SPAN_BLOCKS):
+        if not await env.read(rm.STATUS) & rm.STATUS_MODE_HOLD:
+            return
+        await env.cycles(8)
+    raise AssertionError("STATUS.MODE_HOLD set for longer than the short span")
 
 
 async def irq_status(env, clear=True):

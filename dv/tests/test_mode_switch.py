@@ -32,12 +32,13 @@ MSE_NEVER = startup.MSE_NEVER
 K_ALWAYS = 0x03FF03FF  # ENTER and EXIT at full scale: K never blocks the entry nor forces the exit
 K_NEVER = 0  # ENTER and EXIT at zero: K never allows the entry and always forces the exit
 SETTLE = 40  # blocks from a tagged block to the checks
+HOLD_POLL = 8  # cycles between STATUS reads while a mode hold runs
 
 # FALSE STATE
 FALSE_GAIN = 0.7
 FALSE_JUNK = 0.16  # output power of the junk taps, in Es
 FALSE_DD_SYMBOLS = 21_000  # several long spans of K in forced DD
-FALSE_EXIT_BLOCKS = 64  # blocks allowed from automatic mode to RD mode
+FALSE_EXIT_BLOCKS = 64  # blocks allowed from the end of the hold to RD mode
 DD_LIMIT_BLOCKS = startup.DD_LIMIT_BLOCKS
 MEASURE_BLOCKS = startup.MEASURE_BLOCKS
 GAIN_LIMIT_DB = startup.GAIN_LIMIT_DB
@@ -49,6 +50,11 @@ def k_word(enter, exit_):
 
 def k_register(qam64):
     return rm.LMS_K64 if qam64 else rm.LMS_K16
+
+
+def span_blocks(qam64, long):
+    """Valid blocks of the long or the short span of K in an order."""
+    return 1 << startup.span_shifts(qam64)[0 if long else 1]
 
 
 # CONSTANT BENCH
@@ -120,9 +126,30 @@ class ConstantBench:
         await self.env.apply(settings)
         await self.env.wait_not_busy()
 
-    async def check(self, label, expect_dd, changes=0):
-        """Mode and the mode changes since the last check."""
+    async def fill(self, qam64, long=True):
+        """Wait until a span of K restarted about 100 blocks ago has been
+        filled, so that it takes decisions."""
+        await self.env.cycles(span_blocks(qam64, long))
+
+    async def wait_hold(self):
+        """Wait until STATUS.MODE_HOLD clears, so that the MSE and K can
+        change the mode again."""
         env = self.env
+        limit = env.cycle + span_blocks(1, False) + 2 * SETTLE
+        while await env.read(rm.STATUS) & rm.STATUS_MODE_HOLD:
+            if env.cycle > limit:
+                self.failures.append("STATUS.MODE_HOLD longer than a short span of 64-QAM")
+                return
+            await env.cycles(HOLD_POLL)
+
+    async def check(self, label, expect_dd, changes=0, wait=0):
+        """Mode and the mode changes since the last check. A hold that the
+        step starts is waited out before the mode is read, and the hold of a
+        change it makes before returning, so that every step starts outside
+        a hold. ``wait`` adds blocks for a span to fill."""
+        env = self.env
+        await env.cycles(SETTLE + wait)
+        await self.wait_hold()
         await env.cycles(SETTLE)
         dd = await env.dd_mode()
         count = await env.read(rm.MODE_CHANGE_COUNT, strict=True)
@@ -139,6 +166,7 @@ class ConstantBench:
             wrong.append(f"{seen} mode changes, expected {changes}")
         if wrong:
             self.failures.append(f"{label}: " + ", ".join(wrong))
+        await self.wait_hold()
 
     async def finish(self):
         env = self.env
@@ -236,6 +264,7 @@ async def k_edge_cases(env, bench, tap, label):
         register = k_register(qam64)
         await bench.restart(tap, {rm.DEMAP_CTRL: qam64, rm.LMS_K16: k_word(0, 0x3FF),
                                   rm.LMS_K64: k_word(0, 0x3FF)})
+        await bench.fill(qam64)
         y_i, y_q = await repeated_block(env, constant=label == "constant input")
         want = expected_means(y_i, y_q, qam64)
         seen = (await env.read(rm.LMS_Z2, strict=True), await env.read(rm.LMS_Z4, strict=True))
@@ -253,11 +282,14 @@ async def k_edge_cases(env, bench, tap, label):
         await bench.settings({register: k_word(enter, 0x3FF)})
         await bench.check(f"{order}, ENTER on the edge", True, changes=1)
 
-        # exit: one LSB short of the edge, then on it, with the entry closed
+        # exit: the long span one LSB short of the EXIT edge, then the short
+        # span one LSB short of the ENTER edge, then both on their edges
         await bench.settings({register: k_word(0, exit_ + 1)})
         await bench.check(f"{order}, EXIT one above the edge", True)
-        await bench.settings({register: k_word(0, exit_)})
-        await bench.check(f"{order}, EXIT on the edge", False, changes=1)
+        await bench.settings({register: k_word(exit_ + 1, exit_)})
+        await bench.check(f"{order}, EXIT on the edge, ENTER one above it", True)
+        await bench.settings({register: k_word(exit_, exit_)})
+        await bench.check(f"{order}, EXIT and ENTER on the edge", False, changes=1)
 
         # the other order's thresholds play no part
         other = k_register(1 - qam64)
@@ -273,9 +305,10 @@ async def k_edge_cases(env, bench, tap, label):
 async def test_k_edges(dut):
     """Entry and exit thresholds of K one LSB either side of the K of a
     constant input (K near 1), in 16-QAM and 64-QAM, with the MSE and power
-    rules always met: the entry needs the short-span K below ENTER and the
-    exit the long-span K above EXIT, each change counted, LMS_Z2 and LMS_Z4
-    exact."""
+    rules always met and both spans filled: the entry needs the short-span K
+    below ENTER, the exit the long-span K above EXIT and the short-span K
+    above ENTER, each change counted and its hold waited out, LMS_Z2 and
+    LMS_Z4 exact."""
     env, bench = await constant_bench(dut, "K edges, constant input")
     await k_edge_cases(env, bench, bench.level(LEVEL), "constant input")
     await bench.finish()
@@ -306,33 +339,39 @@ async def test_k_edges_pattern(dut):
 async def test_qam_order_change(dut):
     """An APPLY of DEMAP_CTRL.QAM64 in mid-run switches the thresholds of K
     on the tagged block: 16-QAM thresholds that allow DD mode and 64-QAM
-    thresholds that force RD mode, and back."""
+    thresholds that force RD mode, and back. Each order change restarts the
+    running means, so every check waits for the span that decides to fill
+    with the new order's length."""
     env, bench = await constant_bench(dut, "QAM order change")
     level = bench.level(LEVEL)
     await bench.restart(level, {rm.LMS_K16: K_ALWAYS, rm.LMS_K64: K_NEVER})
-    await bench.check("16-QAM, open thresholds", True, changes=1)
+    await bench.check("16-QAM, open thresholds", True, changes=1,
+                      wait=span_blocks(0, long=False))
     await bench.settings({rm.DEMAP_CTRL: 1})
-    await bench.check("to 64-QAM, closed thresholds", False, changes=1)
+    await bench.check("to 64-QAM, closed thresholds", False, changes=1, wait=span_blocks(1, True))
     await bench.settings({rm.DEMAP_CTRL: 0})
-    await bench.check("back to 16-QAM", True, changes=1)
+    await bench.check("back to 16-QAM", True, changes=1, wait=span_blocks(0, long=False))
 
     # the order and the thresholds in one APPLY
     await bench.settings({rm.DEMAP_CTRL: 1, rm.LMS_K64: K_ALWAYS, rm.LMS_K16: K_NEVER})
-    await bench.check("to 64-QAM with its thresholds opened in the same APPLY", True)
+    await bench.check("to 64-QAM with its thresholds opened in the same APPLY", True,
+                      wait=span_blocks(1, True))
     await bench.settings({rm.DEMAP_CTRL: 0})
-    await bench.check("back to 16-QAM, now closed", False, changes=1)
+    await bench.check("back to 16-QAM, now closed", False, changes=1, wait=span_blocks(0, True))
     await bench.settings({rm.DEMAP_CTRL: 1})
-    await bench.check("64-QAM again", True, changes=1)
+    await bench.check("64-QAM again", True, changes=1, wait=span_blocks(1, long=False))
     await bench.finish()
 
 
 @cocotb.test()
 async def test_forced_modes(dut):
     """FORCE_MODE against the automatic rule in both directions, and the
-    return to automatic mode, which keeps the mode and resumes the rule."""
+    return to automatic mode, which keeps the mode and resumes the rule
+    after the mode hold that the return starts."""
     env, bench = await constant_bench(dut, "forced modes")
     level = bench.level(LEVEL)
     await bench.restart(level, {rm.LMS_K16: K_ALWAYS})
+    await bench.fill(0)
     await bench.check("automatic, rule met", True, changes=1)
     await bench.settings({rm.LMS_CTRL: lms_ctrl(freeze=1, force=1)})
     await bench.check("forced RD with the rule met", False, changes=1)
@@ -358,7 +397,8 @@ async def test_soft_reset_means(dut):
     """LMS_Z2 and LMS_Z4 read zero after i_rst_n, hold the means of the
     constant symbol exactly, and load from the first block after a soft
     reset at a new level instead of moving toward it; the mode returns to RD
-    at the reset without a count and enters DD again."""
+    at the reset without a count, stays there until the short span of K has
+    been filled, and enters DD again."""
     env, bench = await constant_bench(dut, "soft reset of the means", {rm.LMS_K16: K_ALWAYS})
     failures = bench.failures
     if bench.reset_means != (0, 0):
@@ -377,8 +417,12 @@ async def test_soft_reset_means(dut):
         if seen != want:
             failures.append(f"{label}: LMS_Z2, LMS_Z4 0x{seen[0]:06x}, 0x{seen[1]:08x} after the "
                             f"soft reset, expected 0x{want[0]:06x}, 0x{want[1]:08x}")
-        # the restart drops DD mode without a count and the rule enters again
-        await bench.check(f"{label}, after the soft reset", True, changes=1)
+        # the restart drops DD mode without a count, and the rule enters again
+        # once the short span is filled
+        if await env.dd_mode():
+            failures.append(f"{label}: DD mode before the short span of K was filled")
+        await bench.check(f"{label}, after the soft reset", True, changes=1,
+                          wait=span_blocks(0, long=False))
 
     # a soft reset held across many blocks, then released
     await env.write(rm.CTRL, 1)
@@ -388,7 +432,8 @@ async def test_soft_reset_means(dut):
         failures.append("DD mode during a soft reset")
     await env.write(rm.CTRL, 0)
     await env.cycles(100)
-    await bench.check("after a long soft reset", True, changes=0 if dd else 1)
+    await bench.check("after a long soft reset", True, changes=0 if dd else 1,
+                      wait=span_blocks(0, long=False))
     await bench.finish()
 
 
@@ -438,16 +483,17 @@ async def false_state_case(env, link, fit, dd_blocks):
     # the LMS at its reset settings
     changes_start = await env.read(rm.MODE_CHANGE_COUNT)
     await env.apply({rm.LMS_CTRL: startup.LMS_CTRL_RESET})
+    exit_limit = span_blocks(0, long=False) + FALSE_EXIT_BLOCKS
     left = None
     start = env.cycle
-    while env.cycle - start < FALSE_EXIT_BLOCKS + 40:
+    while env.cycle - start < exit_limit + 40:
         if not await env.dd_mode():
             left = env.cycle - start
             break
         await env.cycles(4)
-    if left is None or left > FALSE_EXIT_BLOCKS:
+    if left is None or left > exit_limit:
         failures.append(f"DD mode kept {left} blocks after the return to automatic mode "
-                        f"(limit {FALSE_EXIT_BLOCKS})")
+                        f"(limit {exit_limit}, the hold and {FALSE_EXIT_BLOCKS})")
     blocks = await startup.wait_dd(env, DD_LIMIT_BLOCKS) if left is not None else None
     trace = []
     for _ in range(startup.SETTLE_WINDOWS if blocks is not None else 0):

@@ -20,6 +20,9 @@ WINDOW_RESET = rm.SHADOWS[rm.LMS_POWER_WINDOW][0]
 CARRIER_CTRL_RESET = rm.SHADOWS[rm.CARRIER_CTRL][0]
 MSE_NEVER = 0xFFFF  # ENTER always met once the MSE has settled, EXIT never
 POWER_V = round(2 ** 16 / SYMBOLS)
+LONG_SPAN = 4000  # symbols of the running means of K in 16-QAM
+SHORT_SPAN = 1000
+E64 = 1  # added to both span shifts in 64-QAM
 
 # RUN LENGTHS IN BLOCKS
 SETTLE_BLOCKS = 200
@@ -45,6 +48,12 @@ def lms_ctrl(step_k=10, freeze=0, force=0):
 
 def window(low, high):
     return (high & 0xFF) << 8 | (low & 0xFF)
+
+
+def span_shifts(qam64):
+    """NL and NS of the running means of K in an order."""
+    return tuple(int(round(np.log2(span / SYMBOLS))) + qam64 * E64
+                 for span in (LONG_SPAN, SHORT_SPAN))
 
 
 def equalizer_settings(shadows):
@@ -383,12 +392,14 @@ class WindowCases:
 
     async def restart(self, level, setting):
         """Soft reset with the level's bank swapped in and the window applied
-        during it, so W loads from a block of that level."""
+        during it, so W loads from a block of that level. The short span of
+        K takes no decision until it has been filled after the reset, so the
+        entry is awaited that long."""
         env = self.env
         await env.write(rm.CTRL, 1)
         await self.swap(level, {rm.LMS_POWER_WINDOW: setting})
         await env.write(rm.CTRL, 0)
-        await env.cycles(100)
+        await env.cycles(100 + (1 << span_shifts(0)[1]))
 
     async def swap(self, level, settings=None):
         env = self.env
