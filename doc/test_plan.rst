@@ -220,9 +220,9 @@ Coverage
 ``make coverage`` runs every 14-lane suite of both builds on Verilator,
 except the suites of the compensated builds and of the FFT, merges the line
 and cover-point data with ``verilator_coverage`` and writes it in lcov's
-format. lcov applies the exclusions and fails the target below 90 % of the
-RTL's lines or of its branches. An if or else arm and a case item count as
-branches. The exclusions, each with its reason, are the lines of
+format. lcov applies the exclusions and fails the target below
+90 % of the RTL's lines or of its branches. An if or else arm and a case
+item count as branches. The exclusions, each with its reason, are the lines of
 ``dv/coverage_waivers.tsv``:
 
 * the package, which holds types, constants and constant functions only
@@ -232,9 +232,14 @@ branches. The exclusions, each with its reason, are the lines of
 * the compensator's package, whose constant functions size the FFT and
   recode its twiddle constants
 
-The compensated builds are left out because their line-coverage model
-holds the FFTs' constant products in 286 MB of C++, which takes hours to
-compile. Their line and branch coverage is therefore not measured.
+The coverage build makes the units' signals public for the testbench's
+probes, but not those of the compensator's FFTs and bin products, which no
+test reads. Built this way, the C++ of a compensated model is 126 MB,
+against 312 MB with every signal public. The compensated builds are still
+left out, because the FFT's twiddle products count a branch for every
+instance of their constant functions and of conditions that are constant in
+each instance, so the branches of the compensated builds cannot reach the
+limit. Their line and branch coverage is therefore not held against it.
 
 The target fails if a line of an excluded function ran.
 
@@ -244,7 +249,7 @@ only after the design has taken one clock edge in reset, and a suite that
 never drives ``i_rst_n`` low fails.
 
 The cover points are named cover properties, bound into the register unit,
-the LMS engine, the tap bank and the output buffer in the coverage build
+the LMS mode switch, the tap bank and the output buffer in the coverage build
 only. ``make coverage`` prints the hits of each, and a cover point that is
 not hit fails the target unless it is listed as not hit, with its reason, in
 the same file.
@@ -285,10 +290,20 @@ the same file.
        ``cover_tap_write_past_index``
      - refused tap writes: to the active bank, while ``APPLY_BUSY`` is set,
        and with ``TAP_INDEX.INDEX`` above 25
-   * - ``cover_forced_radius_against_switch``,
-       ``cover_forced_decision_against_switch``
-     - a forced mode while the running MSE meets the automatic rule for the
-       other mode
+   * - ``cover_k_enter``
+     - a change from RD to DD by the MSE and K thresholds, which needs the
+       short-span K below its ENTER threshold
+   * - ``cover_k_exit``
+     - a change from DD to RD by the K thresholds while the MSE is not above
+       ``EXIT``
+   * - ``cover_hold_power_exit``
+     - a change from DD to RD by the power window in a held block
+   * - ``cover_hold_forced``
+     - a forced block while the hold counter is not 0
+   * - ``cover_forced_radius_against_k_enter``,
+       ``cover_forced_decision_against_k_exit``
+     - a forced mode while the mode unit's test for leaving it (MSE, K and
+       the power window into DD, MSE or K out of it) passes
    * - ``cover_thresh_below_minimum`` and the nine other clamps
      - a write below the limit of ``GUARD_CTRL.THRESH``,
        ``GUARD_CTRL.HOLDOFF``, ``LMS_CTRL.STEP_K`` (and above),
@@ -307,11 +322,13 @@ Formal proofs
 
 ``make formal`` runs the proofs with SymbiYosys at 14 lanes, except the
 compensator alone, which is proved at 2, 14 and 140 lanes (8, 64 and 256
-points). Every proof is by k-induction, so a pass holds for every cycle and
+points), and the LMS mode switch, which is proved at 140 lanes, where its
+hold is shortest. Every proof is by k-induction or, for the mode switch, by
+property-directed reachability (abc pdr), so a pass holds for every cycle and
 not only to the depth. The harness keeps a model of the unit's ports, and its
 properties also run as concurrent assertions in a random simulation of the
-same harness (``make formal-sim-out``, ``formal-sim-regs`` and
-``formal-sim-tag``).
+same harness (``make formal-sim-out``, ``formal-sim-regs``,
+``formal-sim-tag`` and ``formal-sim-lms_mode``).
 
 .. list-table::
    :header-rows: 1
@@ -354,6 +371,16 @@ same harness (``make formal-sim-out``, ``formal-sim-regs`` and
        8 points), through soft resets and coefficient writes
      - 10 to 14
      - 16
+   * - LMS mode hold, the mode switch alone at 140 lanes with the block
+       power and the running moments replaced by free outputs, and the MSE,
+       settings, applies, valid blocks and both resets free
+     - a change by MSE or K comes only after the hold of the last automatic
+       change or return to automatic has ended, two such changes lie at
+       least 17 valid blocks apart, the hold counter equals its load less
+       the valid blocks since and never exceeds it, and a held block neither
+       enters DD mode nor leaves it by MSE or K
+     - unbounded (abc pdr)
+     - 40
 
 The compensator's checks are also bound into the ``cdc_14`` and
 ``cdc_lowcspr_14`` suites (``dv/tb/bqk_cdc_tag_bind.sv``) and run in a

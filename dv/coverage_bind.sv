@@ -218,30 +218,52 @@ module bqk_regs_cover
 
 endmodule
 
-// LMS COVER POINTS
-// An automatic switch that a forced mode holds off is seen as the switch
-// condition on the running MSE while the other mode is forced.
-module bqk_lms_cover
-  import bqk_pkg::*;
-(
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic                 i_valid,
-    input logic     [MSE_W-1:0] i_mse,
-    input lms_cfg_t             i_cfg,
-    input logic                 o_dd_mode
+// LMS MODE COVER POINTS
+// A change by the K thresholds is one that the power window did not make,
+// and an exit by K is one that the MSE alone would not have made. A forced
+// mode against the automatic rule is seen as the mode unit's own enter or
+// leave test passing while the mode is forced.
+module bqk_lms_mode_cover (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_soft_rst,
+    input logic i_valid,
+    input logic i_dd_mode,
+    input logic i_forced,
+    input logic i_hold,         // the hold counter is not zero
+    input logic i_held,
+    input logic i_by_power,
+    input logic i_by_mse_k,
+    input logic i_enter_test,
+    input logic i_leave_test,
+    input logic i_k_exit_test,
+    input logic i_mse_exit_test
 );
 
-  localparam logic [1:0] FORCE_RADIUS = 2'd1;
-  localparam logic [1:0] FORCE_DECISION = 2'd2;
+  logic block;
 
-  cover_forced_radius_against_switch :
-  cover property (@(posedge i_clk) i_rst_n && i_valid && i_cfg.force_mode == FORCE_RADIUS
-                  && !o_dd_mode && i_mse < i_cfg.mse_enter);
+  assign block = i_rst_n && !i_soft_rst && i_valid;
 
-  cover_forced_decision_against_switch :
-  cover property (@(posedge i_clk) i_rst_n && i_valid && i_cfg.force_mode == FORCE_DECISION
-                  && o_dd_mode && i_mse > i_cfg.mse_exit);
+  // CHANGES BY K
+  cover_k_enter :
+  cover property (@(posedge i_clk) block && i_by_mse_k && !i_dd_mode);
+
+  cover_k_exit :
+  cover property (@(posedge i_clk) block && i_by_mse_k && i_dd_mode && i_k_exit_test && !i_mse_exit_test);
+
+  // MODE HOLD
+  cover_hold_power_exit :
+  cover property (@(posedge i_clk) block && i_by_power && i_held);
+
+  cover_hold_forced :
+  cover property (@(posedge i_clk) block && i_forced && i_hold);
+
+  // FORCED AGAINST THE RULE
+  cover_forced_radius_against_k_enter :
+  cover property (@(posedge i_clk) block && i_forced && !i_dd_mode && i_enter_test);
+
+  cover_forced_decision_against_k_exit :
+  cover property (@(posedge i_clk) block && i_forced && i_dd_mode && i_leave_test);
 
 endmodule
 
@@ -351,6 +373,22 @@ bind bqk_regs bqk_regs_cover u_cover (
     .i_dd_mode(i_dd_mode)
 );
 
-bind bqk_lms bqk_lms_cover u_cover (.*);
+bind bqk_lms_mode bqk_lms_mode_cover u_cover (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_soft_rst(i_soft_rst),
+    .i_valid(i_valid),
+    .i_dd_mode(o_dd_mode),
+    .i_forced(!automatic_mode),
+    .i_hold(hold_r != '0),
+    .i_held(held),
+    .i_by_power(change_by_power),
+    .i_by_mse_k(change_by_mse_k),
+    .i_enter_test(enter_by_mse_k),
+    .i_leave_test(leave_by_mse_k),
+    .i_k_exit_test(k_above && k_short_above),
+    .i_mse_exit_test(i_mse > cfg.mse_exit)
+);
+
 bind bqk_tap_bank bqk_tap_bank_cover u_cover (.*);
 bind bqk_out bqk_out_cover u_cover (.*);

@@ -25,9 +25,10 @@ COCOTB_STARTED = "Initialized cocotb"
 # Line coverage also counts each if and else arm and each case item, which
 # verilator_coverage reports as branches. The cover points and the assertion
 # start after the first reset are bound in from coverage_bind.sv. Small files
-# and functions keep the C++ compile of the top in minutes.
+# and functions keep the C++ compile of the top in minutes. The signals that
+# the testbench reads are made public in coverage.vlt.
 VERILATOR_OPTIONS = (
-    "--cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps"
+    "--cc --exe --vpi --prefix Vtop -o Vtop --timescale 1ns/1ps"
     " --assert --coverage-line --coverage-user --x-assign unique --x-initial unique"
     " -Wno-fatal -Wno-lint -Wno-style --output-split 5000 --output-split-cfuncs 5000"
 ).split()
@@ -37,6 +38,9 @@ VERILATOR_SETTINGS = {"SIM_ERROR_REGEX": r"%(Error|Fatal)", "SIM_ERROR_TIME_REGE
 # Assertion messages are counted here, so the model must not stop at the first.
 VERILATOR_RUN_OPTIONS = ["+verilator+rand+reset+2", "+verilator+error+limit+100000"]
 MODEL_TIMEOUT = 1800
+# The cover modules import these packages of rtl/, which the file list of a
+# unit such as the FFT does not hold.
+COVERAGE_PACKAGES = ["bqk_pkg.sv", "bqk_lms_pkg.sv"]
 
 print_lock = threading.Lock()
 
@@ -177,11 +181,15 @@ def build_model(suite, options, env, slots):
     folder.mkdir(parents=True)
     library = cocotb_config("--lib-dir")
     main_file = Path(cocotb_config("--share")) / "lib/verilator/verilator.cpp"
+    file_list = write_file_list(suite, options, folder)
+    listed = {Path(word).name for word in file_list.read_text().split()}
+    packages = [str((options.rtl_dir or ROOT / "rtl") / package) for package in COVERAGE_PACKAGES
+                if package not in listed]
     verilate = (["verilator", "--Mdir", str(folder), "--top-module", suite.toplevel] + VERILATOR_OPTIONS
                 + [f"-G{name}={value}" for name, value in suite.parameters]
                 + ["-LDFLAGS", f"-Wl,-rpath,{library} -L{library} -lcocotbvpi_verilator"]
-                + [str(ROOT / "dv/coverage.vlt"), str(main_file), "-f", str(write_file_list(suite, options, folder))]
-                + [str(ROOT / "dv/coverage_bind.sv")])
+                + [str(ROOT / "dv/coverage.vlt"), str(main_file), "-f", str(file_list)]
+                + packages + [str(ROOT / "dv/coverage_bind.sv")])
     # The C++ compile joins make's jobserver where there is one.
     compile_model = ["make", "-f", "Vtop.mk"] + VERILATOR_MAKE_OPTIONS
     if slots.server is None:
