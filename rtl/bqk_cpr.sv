@@ -49,7 +49,11 @@ module bqk_cpr
   localparam int unsigned NORM_W = SCALED_W + RECIP_W;
   localparam int unsigned ACC_W = 32;  // phase accumulator, 12.20 turns
   localparam int unsigned ACC_FRAC = ACC_W - PHASE_W;
-  localparam int unsigned INTEG_W = 28;  // integrator, signed, 2^-20 phase LSB
+  // The integrator stops at one phase LSB a block. The carrier travels with
+  // the signal, so only the NCO's setting error is left to track, and a wider
+  // integrator was seen to lock onto a false frequency behind a dispersive
+  // compensator bank.
+  localparam int unsigned INTEG_W = 21;  // integrator, signed, 2^-20 phase LSB
   localparam logic [ACC_W-1:0] ACC_RESET = ACC_W'(1) << (ACC_FRAC - 1);
 
   // Stage of each register group, counted from the input register
