@@ -180,14 +180,23 @@ shifted by the programmed gains:
 
 ``v``, ``p`` and ``i`` are in units of ``2^-20`` of the phase LSB. The
 state is an accumulator ``A`` (32 bits, 12.20 turns, wrapping) and an
-integrator ``I`` (28 bits signed, saturating). The update made from valid
+integrator ``I`` (21 bits signed, saturating). The update made from valid
 block ``k`` is
 
 * ``A ← (A + p_k + I) mod 2^32``, with ``I`` before its own update
-* ``I ← clamp(I + i_k, -2^27, 2^27 - 1)``
+* ``I ← clamp(I + i_k, -2^20, 2^20 - 1)``
 
 and the phase is ``θ = floor((A + 2^19) / 2^20) mod 4096``. An invalid block
 changes neither ``A`` nor ``I``.
+
+The integrator therefore turns the phase by at most one phase LSB a
+block, 98 kHz at 140 lanes and 977 kHz at 14 lanes. The carrier travels
+with the signal, so the only frequency left for the loop is the setting
+error of the NCO, far below that. With 28 bits the integrator was seen to
+lock near ``4·2^20``, a false frequency, in the start-up study behind the
+80 km compensator bank, where the least-squares taps then held -5.5 to
+-5.8 dB instead of about -11 dB (LMS notes, Convergence behind the
+compensator).
 
 The SH values bring the four detectors to about the same gain. For small
 phase errors, ``v/2^20 ≈ G·Δθ`` per block with ``G`` 0.49 (decision

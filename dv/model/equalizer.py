@@ -24,6 +24,7 @@ D_LMS = 17
 FFE_LATENCY = 7
 CPR_LATENCY = 4
 CPR_LOOP_DELAY = 12
+CPR_INTEGRATOR_W = 21  # at most one phase LSB a block
 DEMAP_LATENCY = 4
 MSE_LATENCY = 9
 MSE_OUT_DELAY = 3
@@ -886,7 +887,7 @@ class Equalizer:
         loop = self.cpr_updates.pop(c, None)
         if loop is not None and loop["valid"] and self.quiet(loop["block"], c):
             self.cpr_acc = (self.cpr_acc + loop["p"] + self.cpr_int) & 0xFFFFFFFF
-            self.cpr_int = saturate(self.cpr_int + loop["i"], 28)
+            self.cpr_int = saturate(self.cpr_int + loop["i"], CPR_INTEGRATOR_W)
         average = self.mse_updates.pop(c, None)
         mse_valid = 0
         if average is not None and average["valid"] and self.quiet(average["block"], c):
