@@ -114,8 +114,10 @@ targets: check-tools
 # MODEL STUDIES
 # Runs of the bit-exact and floating-point models alone, whose results the
 # LMS, log and upsampler notes quote (not in CI). lms-startup fails while a
-# start-up case of the study misses, and cdc-startup while no firmware
-# sequence meets the convergence target behind the 80 km bank.
+# start-up case of the study misses, and cdc-startup while a case behind the
+# 80 km bank misses: the convergence from the firmware preload, the hold of
+# the least-squares taps or the reset start, on five sampling phases of each
+# compensated build.
 .PHONY: lms-startup cdc-startup cdc-stage-cost field-budget floor-sweep
 
 lms-startup:

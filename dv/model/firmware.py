@@ -1,6 +1,6 @@
 import numpy as np
 
-from model import stimulus
+from model import cdc_response, stimulus
 
 TAPS = 25
 CENTRE = 12
@@ -86,3 +86,32 @@ def rank_candidates(readings):
     (LMS_Z2, LMS_Z4, MSE register): lowest K, then lowest MSE."""
     keys = [(k_reading(z2, z4), mse) for z2, z4, mse in readings]
     return sorted(range(len(keys)), key=lambda index: keys[index])
+
+
+# PRELOAD BEHIND THE COMPENSATOR
+BANK_FIT = "span"  # a band fit lets the least-squares taps saturate at 6 dB CSPR
+PLACEMENTS = ("taps", "bank")
+
+
+def spike_taps(gain, taps=TAPS):
+    spike = np.zeros(taps, dtype=complex)
+    spike[CENTRE] = gain
+    return spike
+
+
+def compensated_candidates(lanes, length_km, gain, placement, delays=DELAYS, fit=BANK_FIT):
+    """Candidates behind a compensator bank for ``length_km``: (label,
+    (CDC I, CDC Q), taps, p) for each window phase p and fractional delay.
+    The delay sits in the FFE taps (``placement="taps"``, one bank for all)
+    or in the bank as a linear phase behind a centre spike (``"bank"``)."""
+    plain = cdc_response.bank(lanes, length_km, fit=fit)
+    candidates = []
+    for p in (0, 1):
+        for delay in delays:
+            label = f"p={p} delay {delay:.2f} in the {placement}"
+            if placement == "taps":
+                candidates.append((label, plain, band_limited_taps(0.0, gain, delay), p))
+            else:
+                coefficients = cdc_response.bank(lanes, length_km, delay=delay, fit=fit)
+                candidates.append((label, coefficients, spike_taps(gain), p))
+    return candidates
