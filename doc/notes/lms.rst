@@ -1562,300 +1562,397 @@ but it does not reproduce the 1.41 dB of the release 1.0 test, which used
 the whole-band preload and the old RD error, and the test itself has to be
 run again on the new RTL.
 
-Reset start behind the compensator
+Convergence behind the compensator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The compensated builds have a convergence target of their own. With H for
-80 km in use, the FFE at its reset taps and the LMS at 2^-10, the output
-MSE must be within 1 dB of steady state after 30,000 symbols. The 140-lane
-target runs (``make targets``, ``test_convergence_80km``) miss it by
-2.41 dB (2-sps) and 7.66 dB (low-CSPR). We looked for a firmware sequence
-that meets it with the RTL and every reset value as they are. In every candidate below the taps
-start at the reset spike and ``STEP_K`` is 10 from the first block, so none
-of them bends the target. Firmware may change the mode switch thresholds,
-the power window, the forced mode, the phase tracker and MSE shifts, the
-guard and the leakage.
+The compensated builds repeat the convergence target behind the bank for
+80 km. It is measured as at 40 km, from a preload that firmware would make:
+with the LMS at 2^-10 from the swap, the output MSE over the ten blocks that
+end at symbol 30,000 must lie within 1 dB of the steady state that the LMS
+holds from the least-squares taps of the same link. Behind the same bank
+the LMS must also hold the least-squares taps and reach DD mode from the
+reset taps and stay there.
 
-The study (``make cdc-startup``, ``dv/model/cdc_startup.py``) drives
-the bit-exact equalizer model at 140 lanes with FFE input blocks from the
-reconstruction and compensator models. It builds the link of the target
-test from the seed of each target suite (123 for the 2-sps build at a
-sampling phase of 0.255 sample, 124 for the low-CSPR build at 1.716 sample)
-and from three more seeds per build at other phases. As in the test, the
-LMS is frozen for 150 blocks at the start settings, and the run starts with
-the block that carries the run settings (``STEP_K = 10``, ``MSE_CTRL = 6``)
-and the first writes of the sequence. Later writes take one apply each, at
-a block counted from the start. The steady state is the mean output MSE
-over the last 1,000 of 1,500 blocks from the least-squares taps behind the
-same bank, on the same input. The study starts from the reset spike itself,
-as firmware does when its first apply freezes the LMS before traffic
-starts. Note that the target test loads the compensator bank before its
-first apply, so there the LMS adapts at its reset settings while the bank
-is loaded, and its start is not exactly the reset taps.
+Firmware builds the preload as follows (``firmware.compensated_candidates``
+in the model):
 
-.. list-table::
-   :header-rows: 1
+* The bank holds the response for 80 km cut to the span that a bank can
+  describe, as the compensator notes give it.
+* The fractional delay of the link sits in the FFE taps, as a delay of 0,
+  0.25, 0.5 or 0.75 sample fitted over the signal band at the preload gain
+  of the CSPR, in each window phase ``p``. The alternative puts the delay
+  into H as a linear phase behind a centre spike at the same gain.
+* Each of the eight candidates is swapped in with ``FREEZE`` set for 16,000
+  symbols and ranked by the running ``K`` from ``LMS_Z2`` and ``LMS_Z4``.
+* The best is swapped in with ``STEP_K = 10``, ``MSE_CTRL = 6`` and
+  ``CPR_CTRL = 0x0F04`` (``KI_SHIFT`` 15), and ``CPR_CTRL`` returns to its
+  reset value 150 blocks later.
 
-   * - Sequence
-     - Writes with the run settings, and later
-   * - reset settings
-     - none
-   * - forced RD
-     - ``FORCE_MODE = 1`` for the whole run
-   * - forced DD
-     - ``FORCE_MODE = 2`` for the whole run
-   * - forced DD for 100 blocks
-     - ``FORCE_MODE = 2``, automatic from block 100
-   * - RD for 100 or 200 blocks then DD
-     - ``FORCE_MODE = 1``, then 2 from block 100 or 200
-   * - RD for 250 blocks then automatic
-     - ``FORCE_MODE = 1``, then 0 from block 250
-   * - K thresholds 1.60 and 1.65
-     - ``LMS_K16 = 0x01A6019A``
-   * - wide entry
-     - ``LMS_K16 = 0x01E601C0`` (1.75 and 1.90), ``LMS_MSE_ENTER = 0x404E``
-       (-6 dB), ``LMS_MSE_EXIT = 0x65EA`` (-4 dB)
-   * - wide entry for 200 blocks
-     - the same, and the reset values again from block 200
-   * - MSE entry -10.5 dB
-     - ``LMS_MSE_ENTER = 0x16D1``
-   * - MSE entry -10.5 dB K exit 1.53
-     - the same and ``LMS_K16 = 0x01880188``
-   * - MSE entry -11.5 dB
-     - ``LMS_MSE_ENTER = 0x1220``
-   * - MSE average 4 or 8
-     - ``MSE_CTRL = 4`` or 8
-   * - power window 0.75 to 1.25
-     - ``LMS_POWER_WINDOW = 0x5030``
-   * - guard
-     - ``GUARD_EN = 1``
-   * - leakage
-     - ``LEAK_SHIFT = 14``
-   * - fast or slow phase tracker
-     - ``CPR_CTRL = 0x0803`` or ``0x0C06``
-   * - forced DD fast phase tracker
-     - ``FORCE_MODE = 2`` and ``CPR_CTRL = 0x0803``
+The study (``make cdc-startup``, ``dv/model/cdc_startup.py``) drives the
+bit-exact equalizer model at 140 lanes, with the present mode switch rule,
+on FFE input blocks from the reconstruction and compensator models. It takes
+five links per build, the link of each target suite (seed 123 for the 2-sps
+build, 124 for the low-CSPR build) and four more seeds at other sampling
+phases. The steady state is the mean output MSE over the last 1,000 of
+1,500 blocks at ``k = 10`` from the least-squares float taps behind the
+same bank, loaded before the first block and frozen for 150 blocks. The
+target takes 24 minutes (1,442 s) on one core and exits 1 while a case misses.
 
-On the reference links every run starts at the same output MSE, -6.11 dB
-(2-sps) and +0.10 dB (low-CSPR), against steady states of -11.08 dB and
--9.61 dB. No run came within 1 dB of them in 70,000 symbols. The MSE is
-the mean over the ten blocks that end at symbol 30,000, with its distance
-from the steady state.
+Preload
+^^^^^^^
 
-.. list-table::
-   :header-rows: 1
-
-   * - Sequence
-     - 2-sps: DD from block
-     - MSE at 30,000 (dB)
-     - Low-CSPR: DD from block
-     - MSE at 30,000 (dB)
-   * - reset settings
-     - 329
-     - -8.21 (+2.88)
-     - never
-     - -2.10 (+7.51)
-   * - forced RD
-     - never
-     - -8.26 (+2.82)
-     - never
-     - -2.10 (+7.51)
-   * - forced DD
-     - 1
-     - -2.72 (+8.37)
-     - 1
-     - -2.03 (+7.57)
-   * - forced DD for 100 blocks
-     - 1
-     - -2.72 (+8.37)
-     - 1
-     - -2.02 (+7.58)
-   * - RD for 100 blocks then DD
-     - 101
-     - -7.69 (+3.39)
-     - 101
-     - -2.12 (+7.48)
-   * - RD for 200 blocks then DD
-     - 201
-     - -6.92 (+4.17)
-     - 201
-     - -2.11 (+7.50)
-   * - RD for 250 blocks then automatic
-     - 329
-     - -8.21 (+2.88)
-     - never
-     - -2.10 (+7.51)
-   * - K thresholds 1.60 and 1.65
-     - 329
-     - -8.21 (+2.88)
-     - never
-     - -2.10 (+7.51)
-   * - wide entry
-     - 1
-     - -2.72 (+8.37)
-     - 141
-     - -2.03 (+7.57)
-   * - wide entry for 200 blocks
-     - 1
-     - -2.72 (+8.37)
-     - 141
-     - -2.08 (+7.53)
-   * - MSE entry -10.5 dB
-     - 1
-     - -2.72 (+8.37)
-     - never
-     - -2.10 (+7.51)
-   * - MSE entry -10.5 dB K exit 1.53
-     - 1 (70 changes)
-     - -3.44 (+7.64)
-     - never
-     - -2.10 (+7.51)
-   * - MSE entry -11.5 dB
-     - 676
-     - -8.26 (+2.82)
-     - never
-     - -2.10 (+7.51)
-   * - MSE average 4
-     - 192
-     - -6.57 (+4.51)
-     - never
-     - -2.10 (+7.51)
-   * - MSE average 8
-     - 545
-     - -8.26 (+2.82)
-     - never
-     - -2.10 (+7.51)
-   * - power window 0.75 to 1.25
-     - 329
-     - -8.21 (+2.88)
-     - never
-     - -2.10 (+7.51)
-   * - guard
-     - 329
-     - -8.21 (+2.88)
-     - never
-     - -2.10 (+7.51)
-   * - leakage
-     - 284
-     - -8.20 (+2.88)
-     - never
-     - -2.22 (+7.39)
-   * - fast phase tracker
-     - 286
-     - -8.20 (+2.88)
-     - never
-     - -1.84 (+7.77)
-   * - slow phase tracker
-     - 661
-     - -3.30 (+7.79)
-     - never
-     - -1.99 (+7.62)
-   * - forced DD fast phase tracker
-     - 1
-     - -2.31 (+8.77)
-     - 1
-     - -2.03 (+7.58)
-
-The other links show the same picture. The table gives the reset settings
-and the best sequence of each link at 30,000 symbols. On the 2-sps link at
-0.437 sample the running MSE was already below ``ENTER`` during the frozen
-blocks, so the engine entered DD mode before the start.
+The delay in the taps did better than the delay in H on 10 of 10 links, by
+0.22 to 1.67 dB at 30,000 symbols, so firmware keeps it in the taps. The
+table gives that placement.
 
 .. list-table::
    :header-rows: 1
 
    * - Link (seed, phase)
-     - Start, steady state (dB)
-     - Reset settings: DD from block, MSE at 30,000 (dB)
-     - Best sequence, MSE at 30,000 (dB), symbols to within 1 dB
+     - Start (dB)
+     - DD from block
+     - MSE at 30,000 (dB)
+     - Steady state (dB)
+     - Symbols to within 1 dB
    * - 2-sps (123, 0.255)
-     - -6.11, -11.08
-     - 329, -8.21 (+2.88)
-     - forced RD, -8.26 (+2.82), more than 70,000
+     - -10.57
+     - 58
+     - -11.21 (-0.06)
+     - -11.15
+     - 700
    * - 2-sps (139, 0.437)
-     - -7.54, -11.19
-     - before the start, -2.70 (+8.50)
-     - forced RD, -10.15 (+1.04), 29,750
+     - -10.19
+     - 43
+     - -11.69 (-0.44)
+     - -11.25
+     - 770
    * - 2-sps (117, 0.907)
-     - -7.60, -11.27
-     - 244, -8.74 (+2.53)
-     - forced RD, -8.87 (+2.40), 54,040
+     - -10.87
+     - 0
+     - -11.43 (-0.15)
+     - -11.29
+     - 700
    * - 2-sps (128, 1.473)
-     - -1.96, -11.28
-     - never, -3.23 (+8.05)
-     - none better by more than 0.02 dB
+     - -10.68
+     - 47
+     - -10.40 (+0.78)
+     - -11.18
+     - 700
+   * - 2-sps (141, 1.168)
+     - -8.85
+     - 0
+     - -10.90 (+0.25)
+     - -11.15
+     - 980
    * - low-CSPR (124, 1.716)
-     - +0.10, -9.61
-     - never, -2.10 (+7.51)
-     - leakage, -2.22 (+7.39), more than 70,000
+     - -7.66
+     - 45
+     - -8.23 (+1.41), misses
+     - -9.63
+     - 7,630
    * - low-CSPR (103, 0.345)
-     - -3.27, -9.74
-     - never, -7.14 (+2.59)
-     - RD for 200 blocks then DD, -7.46 (+2.28), 50,050
+     - -7.67
+     - 18
+     - -8.66 (+1.09), misses
+     - -9.76
+     - 1,680
    * - low-CSPR (116, 0.769)
-     - -3.87, -9.69
-     - 838, -6.67 (+3.03)
-     - forced DD, -6.86 (+2.83), 54,110
+     - -9.00
+     - 0
+     - -8.82 (+0.92)
+     - -9.74
+     - 700
    * - low-CSPR (132, 1.201)
-     - -1.42, -9.72
-     - never, -5.00 (+4.72)
-     - leakage, -5.15 (+4.57), more than 70,000
+     - -8.30
+     - 0
+     - -9.40 (+0.30)
+     - -9.70
+     - 1,190
+   * - low-CSPR (140, 1.870)
+     - -8.15
+     - 53
+     - -8.91 (+0.78)
+     - -9.69
+     - 2,100
 
-The reset start is slow for four reasons, which the study's own figures
-show on the reference links.
+The preload meets the target on 5 of 5 2-sps links and 3 of 5 low-CSPR
+links. The two misses, the low-CSPR reference link and the link at 0.345
+sample, lie 1.41 and 1.09 dB above the steady state at 30,000 symbols
+although both runs came within 1 dB after 7,630 and 1,680 symbols. The LMS
+at 2^-10 drifts away again from a start close to the optimum, as it does on
+the 40 km low-CSPR link (0.82 dB above). The bank placement missed on more
+links (table not shown, same make target).
 
-* The start is far from steady state. The reset spike passes the
-  compensated field at the link's own sampling phase with no
-  interpolation. On the 2-sps link it starts 4.97 dB above steady state.
-  On the low-CSPR link it starts 9.71 dB above, at an output power of
-  1.85·Es, because the spike's gain suits 10 dB CSPR and a phase of 1.716
-  samples puts it nearly between two symbols. Over the eight links the
-  start lies 3.7 to 9.7 dB above steady state, depending mostly on the
-  phase.
-* Radius-directed mode runs in its slow bin. The first blocks read a
-  short-span ``K`` of 1.47 (2-sps) and 1.01 (low-CSPR, where the clip at
-  3·Es holds it down at that power), below the bin edge of 1.547, so
-  ``α = 2``. In the modes of the intersymbol interference that is at most
-  0.42 of the DD loop's gain (see Radius-directed mode), so on the 2-sps
-  link the in-band MSE time constants of the DD loop at 2^-10, 123 to 498
-  blocks, become at least 290 to 1,190 blocks. A line through the
-  logarithm of the excess MSE over the RD phase gives 324 blocks on the
-  2-sps link and 1,047 on the low-CSPR link, where the target allows 428.
-* DD mode waits for the running MSE, and an earlier entry fails. The
-  register reads -10.43 dB at the start of the 2-sps run, while the output
-  MSE against the sent symbols is -6.11 dB, and -5.23 dB on the low-CSPR
-  link, against ``ENTER`` at -11 dB. The 2-sps register crosses it at block
-  329, when the output MSE is about -8.2 dB, and the low-CSPR one does not
-  in 1,000 blocks. Forced DD mode from the start, or an entry threshold
-  that lets the engine in at once, leaves the 2-sps link in a false state.
-  Its output MSE swings between -7.6 and -2.2 dB over about 300 blocks and its
-  gain falls to 0.76, while the register reads -10.1 to -11.5 dB and the
-  short-span ``K`` stays between 1.49 and 1.55, so ``K`` does not send it
-  back. An entry at block 101 to 201 ends 0.5 to 1.6 dB worse than the
-  reset settings.
-* Part of the distance lies in slow modes. We split the distance of the
-  spike from the least-squares taps at its own decision delay by
-  eigenmode of the FFE input correlation. On the 2-sps link 29 % of it
-  lies in 12 modes with eigenvalues below 0.3 of the input power, whose
-  MSE time constants in the DD loop are 1,357 to 17,603 blocks. The mean
-  DD loop started at the spike with correct decisions would reach
-  -9.61 dB at 30,000 symbols, 1.47 dB above the steady state, so by this
-  estimate that link misses even with DD mode from the first block and no
-  decision error. On
-  the low-CSPR link only 4 % lies in such modes, but the start is so far
-  away that the same loop would reach -6.73 dB. This is an estimate of the
-  mean loop, not a bound. The RD error has a curvature of its own, and on
-  the 2-sps link at 0.437 sample forced RD mode reached -10.15 dB where the
-  mean DD loop gives -9.80 dB.
+Least-squares taps and reset taps
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-No sequence meets the target on either reference link. The best figures
-are +2.82 dB on the 2-sps link (forced RD mode, ``LMS_MSE_ENTER`` at
--11.5 dB or ``MSE_CTRL = 8``, which all keep RD mode through the window)
-and +7.39 dB on the low-CSPR link (leakage, 0.12 dB better than the reset
-settings). On a second stretch of the same links, 1,500 blocks later
-(the study's script with ``--offset 1500``, outside the make target),
-the best were +2.33 dB and +7.20 dB. Of the other six
-links only the 2-sps link at 0.437 sample came near, at +1.04 dB with
-forced RD mode. From the reset taps the target needs a start closer to
-steady state or a faster step, which it rules out, and we found no
-firmware sequence that meets it on this RTL.
+From the least-squares taps, loaded before the first block and frozen for
+300 blocks, the LMS ran 4,000 blocks at ``k = 10``. We compare every window
+of 100 blocks with the same taps frozen on the same blocks. From the reset
+taps the LMS ran 3,000 blocks at ``k = 10`` with every other setting at
+its reset value, and must be in DD mode over the last 1,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link (seed, phase)
+     - Frozen taps (dB)
+     - Worst window against them (dB)
+     - Reset taps: DD from block, mode changes
+     - DD share over the last 1,000 blocks
+   * - 2-sps (123, 0.255)
+     - -11.21
+     - +0.05
+     - 285, 1
+     - 1.00
+   * - 2-sps (139, 0.437)
+     - -11.32
+     - +0.07
+     - 0, 0
+     - 1.00
+   * - 2-sps (117, 0.907)
+     - -11.26
+     - +0.08
+     - 283, 1
+     - 1.00
+   * - 2-sps (128, 1.473)
+     - -11.20
+     - +0.04
+     - 1360, 3
+     - 0.99, misses
+   * - 2-sps (141, 1.168)
+     - -11.19
+     - +0.05
+     - 617, 1
+     - 1.00
+   * - low-CSPR (124, 1.716)
+     - -9.69
+     - +0.12
+     - 2199, 6
+     - 0.62, misses
+   * - low-CSPR (103, 0.345)
+     - -9.74
+     - +0.11
+     - 962, 1
+     - 1.00
+   * - low-CSPR (116, 0.769)
+     - -9.76
+     - +0.11
+     - 857, 1
+     - 1.00
+   * - low-CSPR (132, 1.201)
+     - -9.75
+     - +0.12
+     - 1262, 1
+     - 1.00
+   * - low-CSPR (140, 1.870)
+     - -9.78
+     - +0.10
+     - 1368, 3
+     - 1.00
+
+The least-squares taps held within 1 dB of the frozen taps on 10 of 10
+links, with no tap saturation and no guard shift. The reset start reached DD
+mode and held it on 4 of 5 2-sps links and 4 of 5 low-CSPR links. On the
+2-sps link at 1.473 sample the engine left DD mode again for about 1 % of
+the last 1,000 blocks, and on the low-CSPR reference link it entered DD mode
+only at block 2,199 and spent 0.62 of the last 1,000 blocks in it. The 2-sps
+link at 0.437 sample, which missed through the false lock below, now passes.
+
+False frequency lock of the phase tracker
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The earlier target test swapped the least-squares taps in after 1,000
+blocks from the reset taps, with the LMS running, and on one low-CSPR
+sampling phase the LMS then ended at -5.47 dB. The study repeats that
+swap after its 3,000 blocks from the reset taps and follows the next 1,500
+blocks.
+
+In the run before the integrator limit, the tracker's 28-bit integrator
+locked to a false frequency on the 2-sps link at 0.437 sample during the
+run from the reset taps. It read 4,410,823 (10^-3 turn per block) against a
+few 10^4 on a healthy link, θ turned at that rate, and the engine changed
+mode 30 times (DD share 0.85 over the last 1,000 blocks). The
+least-squares taps swapped in then held -5.79 dB against -11.29 dB frozen,
+with the integrator at 4,468,531 at the end, and -5.76 dB with the freeze
+and ``KI_SHIFT = 15``. In an earlier run of the same sequence on the model
+before the present mode switch rule, outside the make target, the low-CSPR
+link at 1.201 sample locked the same way after the swap (integrator about
+4·10^6, -5.52 dB), which matches the -5.47 dB of the target test.
+
+The lock was kept by the tracker itself, not by the taps. Removing the
+common rotation from every DD update of the taps, tried on the 2-sps link
+at 0.437 sample outside the make target, left the integrator at 5.7·10^6
+and the engine flipping. Slowing the integrator with ``KI_SHIFT = 15`` and
+freezing the LMS for 150 blocks after the swap did not clear a lock that
+was already there. A clamp at ±10^6, also tried outside the make target,
+removed it.
+
+The integrator is now limited to 21 bits, ``clamp(-2^20, 2^20 - 1)``, which
+turns the phase by at most one phase LSB a block (Phase tracker notes,
+section Loop filter, the loop update). The model applies the same limit.
+With it no link of the study locks. The 2-sps link at 0.437 sample enters
+DD mode at block 0 from the reset taps with no mode change, its integrator
+reads -59,280 after the 3,000 blocks, and the least-squares taps swapped in
+hold -10.53 dB instead of -5.79 dB. On every link the integrator stays
+within ±2·10^5 after the reset run and at the end of the swap. The swaps
+after the reset run gave (blocks 150 to 1,650 after the swap):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link (seed, phase)
+     - Integrator after the reset run
+     - Frozen taps (dB)
+     - LMS running (dB)
+     - Integrator at the end
+     - Freeze and ``KI_SHIFT = 15`` (dB)
+   * - 2-sps (123, 0.255)
+     - -120,107
+     - -11.25
+     - -9.02
+     - 7,665
+     - -7.75
+   * - 2-sps (139, 0.437)
+     - -59,280
+     - -11.29
+     - -10.53
+     - 37,189
+     - -10.31
+   * - 2-sps (117, 0.907)
+     - 30,237
+     - -11.24
+     - -11.20
+     - 3,442
+     - -11.22
+   * - 2-sps (128, 1.473)
+     - -25,658
+     - -11.17
+     - -11.11
+     - -6,597
+     - -11.03
+   * - 2-sps (141, 1.168)
+     - -195,050
+     - -11.20
+     - -9.44
+     - 47,603
+     - -8.60
+   * - low-CSPR (124, 1.716)
+     - -185,968
+     - -9.69
+     - -9.63
+     - -7,543
+     - -9.64
+   * - low-CSPR (103, 0.345)
+     - -70,381
+     - -9.74
+     - -7.99
+     - 82,493
+     - -7.44
+   * - low-CSPR (116, 0.769)
+     - 17,408
+     - -9.73
+     - -9.68
+     - 48,943
+     - -9.69
+   * - low-CSPR (132, 1.201)
+     - -41,316
+     - -9.73
+     - -8.33
+     - -18,141
+     - -7.80
+   * - low-CSPR (140, 1.870)
+     - 79,554
+     - -9.77
+     - -9.68
+     - -97,049
+     - -9.70
+
+With the LMS running the swapped taps still end more than 1 dB above the
+same taps frozen on four links, the 2-sps links at 0.255 sample (2.23 dB)
+and 1.168 sample (1.76 dB) and the low-CSPR links at 0.345 sample (1.75 dB)
+and 1.201 sample (1.40 dB), and 0.76 dB above on the 2-sps link at 0.437
+sample. The freeze with ``KI_SHIFT = 15`` gained at most 0.02 dB on any link
+and lost up to 1.27 dB (2-sps reference link). The make target sets no
+limit on the swap after the reset run. The -5.47 dB case is a target test
+and has to be run again on the new RTL.
+
+A swap of taps in DD mode has a second weakness, and the shortfalls after
+the swap that remain with the limit all come with a small integrator, so we
+put them down to it. The new taps give the output a common phase step of up
+to 45°, which the tracker takes slowly when the step lies near 45°. In the
+run before the limit, the least-squares taps swapped in after the reset run
+on the 2-sps reference link read -2.7 dB for the first 150 blocks with the
+LMS frozen and needed about 500 blocks to recover, with no false lock
+(integrator below 10^5). With the limit, the same swap with the freeze
+still has its worst 100-block window 8.26 dB above the frozen taps.
+Firmware can avoid the step by loading taps that keep the output phase, or
+by swapping in RD mode. The preload swap of the study starts from a frozen
+search and did not show it.
+
+With the limit, four cases of ``make cdc-startup`` still miss:
+
+* the preload on the low-CSPR reference link (124, 1.716), 1.41 dB above
+  the steady state at 30,000 symbols
+* the preload on the low-CSPR link (103, 0.345), 1.09 dB above
+* the reset start on the 2-sps link (128, 1.473), DD share 0.99 over the
+  last 1,000 blocks
+* the reset start on the low-CSPR reference link (124, 1.716), DD share 0.62
+
+Band fit of the bank
+^^^^^^^^^^^^^^^^^^^^
+
+A response fitted to the signal band (weight 1 up to 0.275 cycle per sample,
+0.1 above it, target 0 above it) has a mean ``|H|²`` of 0.557 and gave the
+float FFE 0.09 to 0.11 dB more SNR than the cut response on four of the
+study's links, in a comparison of the float receiver outside any make
+target. Behind it the least-squares float taps of the low-CSPR build grow
+out of band, where the input then carries no power, and saturate in the FFE.
+On the low-CSPR link at 0.345 sample they held -6.12 dB frozen with 956 tap
+saturations over 4,000 blocks, against -9.74 dB behind the cut response
+(``dv/model/cdc_startup.py --fit band``, outside the make target). Firmware
+therefore keeps the cut response.
+
+Target tests
+^^^^^^^^^^^^
+
+``test_cdc_lms`` runs the preload case on the reference link of each build
+and the hold of the least-squares taps for 4,000 blocks on the link at
+0.437 sample (2-sps) and 1.201 sample (low-CSPR), at 140 lanes, and
+compares each figure with a run of the bit-exact model of the whole top on
+the same link and register settings (``make targets``,
+``cdc_lms_target_140`` and ``cdc_lms_target_lowcspr_140``). They ran on
+the RTL with the integrator limit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Design
+     - Model
+     - Result
+   * - 2-sps preload (123, 0.255)
+     - from -10.12 dB, DD from block 44, -10.94 dB at 30,000 symbols
+       (+0.14 dB against -11.08 dB), within 1 dB after 700 symbols
+     - -0.57 dB
+     - target met, but the test's check that design and model agree
+       within 0.5 dB fails (0.71 dB apart)
+   * - low-CSPR preload (124, 1.716)
+     - from -7.55 dB, DD from block 51, -8.44 dB at 30,000 symbols
+       (+1.25 dB against -9.69 dB), within 1 dB after 9,240 symbols
+     - +1.72 dB
+     - target missed
+   * - 2-sps least-squares hold (139, 0.437)
+     - frozen -11.32 dB, adapting -11.28 dB, worst window +0.18 dB
+     - +0.07 dB
+     - pass
+   * - low-CSPR least-squares hold (132, 1.201)
+     - frozen -9.75 dB, adapting -9.69 dB, worst window +0.15 dB
+     - +0.12 dB
+     - pass
+
+The model run is driven by its own register sequence, not by the design's
+cycles, so design and model are two runs of the same link rather than one
+run compared beat by beat, and the 0.5 dB tolerance of the check was not
+derived from their spread. Both preload tests are listed as known
+failing.

@@ -189,7 +189,10 @@ async def test_reset_startup(dut):
 FALSE_GAIN = 0.7
 FALSE_JUNK = 0.16  # output power of the junk taps, in Es
 FALSE_DD_SYMBOLS = 21_000  # several long spans of K in forced DD
-FALSE_EXIT_BLOCKS = 64  # blocks allowed from automatic mode to RD mode
+# The return to automatic starts a mode hold of one short span (16 blocks at
+# 140 lanes), in which K cannot change the mode, so 64 blocks count from its
+# end.
+FALSE_EXIT_BLOCKS = 64 + 16  # blocks allowed from automatic mode to RD mode
 FALSE_POLL_BLOCKS = 25
 FALSE_LIMIT_BLOCKS = 4000
 FALSE_MEASURE_BLOCKS = 400
