@@ -124,6 +124,19 @@ and records each suite's wall time. The 140-lane target measurements are in
        decision-directed then automatic), and forced radius-directed mode
        at k = 6 and 16 on a clean 20 dB link in 16-QAM and 64-QAM and from
        reset at 40 km, every beat and the running means against the model
+   * - ``mode_hold``
+     - ``bqk_top`` in each build
+     - the mode hold: a short-span ``K`` below ``ENTER`` with the long-span
+       ``K`` above ``EXIT`` (no exit), a lucky entry left after the hold, a
+       lost signal inside a hold, a forced mode and the return to automatic
+       with ``STATUS.MODE_HOLD`` read over APB, a soft reset with the spans
+       filling again, and a QAM order change inside a hold, every beat,
+       ``o_mode_hold`` and the running means against the model, and each
+       run replayed against a hold counter built from the switch rule
+   * - ``qam64``
+     - ``bqk_top`` in each build
+     - a 64-QAM start from ``i_rst_n`` with only the order and ``NCO_FREQ``
+       written, and a 64-QAM false state, every beat against the model
    * - ``cdc``
      - ``bqk_top`` with ``CDC = 1`` in each build
      - the compensator's output inside the top every cycle and every beat
@@ -166,6 +179,16 @@ and records each suite's wall time. The 140-lane target measurements are in
        compensator. The stage's cost on the 40 km link with a unit bank
        against the bit-exact model of the build without it. Convergence
        from the reset taps behind the 80 km bank
+   * - ``cdc_lms_target`` (``make targets``)
+     - ``bqk_top`` with ``CDC = 1`` in each build
+     - convergence behind the 80 km bank from the firmware preload ranked by
+       the running ``K``, and 4,000 blocks of the LMS from the least-squares
+       taps on one sampling phase, each against the target and a separate
+       run of the model on the same link
+   * - ``qam64_target`` (``make targets``)
+     - ``bqk_top`` in each build
+     - the 64-QAM start from ``i_rst_n`` and the 64-QAM false state at 140
+       lanes
 
 Corner cases
 ------------
@@ -399,8 +422,8 @@ Mutants
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/mutants.tsv`` to
 a copy of the RTL and runs the suite that the row names against it. The table
-holds 47 rows: 35 over the ten units, 6 on the FFT and 6 on the rest of the
-compensator. Of these, 24 are in control logic, and the upsampler's rows name
+holds 51 rows: 39 over the ten units, 6 on the FFT and 6 on the rest of the
+compensator. Of these, 26 are in control logic, and the upsampler's rows name
 the ``lowcspr_14`` suite. These are deliberate test bugs, never a switch in
 the product. A row is killed when a test fails or an assertion fires, the
 testbench's cycle watchdog included. A build error or a wall-clock time-out is
