@@ -158,18 +158,20 @@ mutants-slow: check-tools
 	  --only $(subst $(space),$(comma),$(SLOW_PROOF_MUTANTS))
 
 # COVERAGE
-# Coverage runs every 14-lane suite of both builds on Verilator, where the
-# model of the top compiles in under three minutes. The 140-lane suites are
+# Coverage runs every 14-lane suite of both builds, with and without the
+# compensator, and the FFT unit suites on Verilator. The 140-lane suites are
 # left out. Verilator writes the line and branch data as lcov's format, and
-# lcov holds the totals against COVERAGE_MIN in percent. A failed suite, a
-# tool error or a cover point that is not hit and not listed fails the target.
+# lcov holds the merged total against COVERAGE_MIN in percent, and also the
+# total of each build (the suites of one file list) on the RTL files of its
+# list, with the data of the whole run. A failed suite, a tool error or a
+# cover point that is not hit and not listed fails the target.
 COVERAGE_MIN ?= 90
-# The compensated builds (CDC=1) and the FFT unit suites are left out. The
-# FFT's twiddle products count one branch for every instance of a constant
-# function and of a condition that is constant in each instance, so their
-# branches cannot reach the limit. Their suites still run in make test.
-COVERAGE_SUITES ?= $(shell awk -F'\t' '!/^[[:space:]]*\#/ && $$5 ~ /(^|,)LANES=14(,|$$)/ \
-	&& $$5 !~ /(^|,)CDC=1(,|$$)/ { printf "%s%s", sep, $$1; sep = "," }' dv/tests/suites.tsv)
+# Verilator counts a branch for every parameter set of a module, so the
+# constant functions of the compensator's products and the FFT's choices on
+# parameters have coverage switched off by pragmas in the RTL, each with its
+# reason.
+COVERAGE_SUITES ?= $(shell awk -F'\t' '!/^[[:space:]]*\#/ && ($$5 ~ /(^|,)LANES=14(,|$$)/ \
+	|| $$2 == "bqk_fft") { printf "%s%s", sep, $$1; sep = "," }' dv/tests/suites.tsv)
 COVERAGE_BUILD = $(BUILD)/coverage
 COVERAGE_TOOLS = verilator verilator_coverage lcov
 

@@ -240,12 +240,18 @@ cycle after the soft reset.
 Coverage
 --------
 
-``make coverage`` runs every 14-lane suite of both builds on Verilator,
-except the suites of the compensated builds and of the FFT, merges the line
-and cover-point data with ``verilator_coverage`` and writes it in lcov's
-format. lcov applies the exclusions and fails the target below
-90 % of the RTL's lines or of its branches. An if or else arm and a case
-item count as branches. The exclusions, each with its reason, are the lines of
+``make coverage`` runs every 14-lane suite of both builds, with and without
+the compensator, and the FFT unit suites on Verilator, merges the line and
+cover-point data with ``verilator_coverage`` and writes it in lcov's
+format. lcov applies the exclusions and fails the target below 90 % of the
+RTL's lines or of its branches. An if or else arm, a case item and each
+side of a conditional operator count as branches. The limit holds for the
+merged total and for each build, where a build is the set of suites of one
+file list and its total counts the RTL files of that list with the data of
+the whole run. The target also prints each build's figures from its own
+suites alone, which are not held against the limit.
+
+The exclusions, each with its reason, are the lines of
 ``dv/coverage_waivers.tsv``:
 
 * the package, which holds types, constants and constant functions only
@@ -255,16 +261,31 @@ item count as branches. The exclusions, each with its reason, are the lines of
 * the compensator's package, whose constant functions size the FFT and
   recode its twiddle constants
 
-The coverage build makes the units' signals public for the testbench's
-probes, but not those of the compensator's FFTs and bin products, which no
-test reads. Built this way, the C++ of a compensated model is 126 MB,
-against 312 MB with every signal public. The compensated builds are still
-left out, because the FFT's twiddle products count a branch for every
-instance of their constant functions and of conditions that are constant in
-each instance, so the branches of the compensated builds cannot reach the
-limit. Their line and branch coverage is therefore not held against it.
-
 The target fails if a line of an excluded function ran.
+
+Verilator counts the points of a module once for every parameter set, so
+a function or a condition that is constant within an instance counts a
+missed branch in every set that does not take it. Such code has coverage
+switched off by ``verilator coverage_off`` and ``coverage_on`` comments in
+the RTL, each with its reason:
+
+* the constant functions of the FFT's twiddle products and of the
+  compensator's bin products, which give their constants and size their
+  adder trees
+* the twiddle's pre-add functions, which only a root-half twiddle calls,
+  with a mode fixed by its parameters
+* the operand select of each twiddle product row, which depends on the
+  row index alone
+* the swap of I and Q at the input and output of the FFT, which follows
+  ``INVERSE``
+
+The datapath of these units stays counted. The coverage build makes the
+units' signals public for the testbench's probes, but not those of the
+compensator's FFTs and bin products, which no test reads. Built this way,
+the C++ of the compensated 2-sps model was 126 MB, against 312 MB with
+every signal public. With the pragmas above, the C++ sources and headers
+that ``make coverage`` generates are 112 MB for the compensated 2-sps model
+and 160 MB for the compensated low-CSPR model.
 
 The model starts from a random state, and Verilator checks the clock edge at
 time 0 against it. The coverage build therefore switches the assertions on

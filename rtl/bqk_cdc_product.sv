@@ -48,7 +48,9 @@ module bqk_cdc_product
   // The top bit of each Booth row is inverted in place of its sign
   // extension, and one constant per multiply takes the difference. The
   // rounding half goes into the constants of k2 and -k3, so each part holds
-  // it once.
+  // it once. Coverage is off down to the partial products, because these
+  // functions only give constants and sizes during elaboration.
+  /* verilator coverage_off */
   function automatic logic [SUM_W-1:0] row_constant(input int unsigned row_w,
                                                     input int unsigned digits, input bit rounded);
     logic [SUM_W-1:0] total;
@@ -91,6 +93,7 @@ module bqk_cdc_product
     for (int unsigned k = 0; k < level; k++) base = base + level_size(rows, k);
     return base;
   endfunction
+  /* verilator coverage_on */
 
   // PARTIAL PRODUCTS
   // Each multiply is radix-4 Booth rows of its coefficient, reduced by a

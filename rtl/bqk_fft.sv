@@ -31,6 +31,8 @@ module bqk_fft
 
   always_comb begin
     for (int unsigned point = 0; point < N; point++) begin
+      // INVERSE is constant in each instance, so coverage is off for the choice.
+      /* verilator coverage_off */
       if (INVERSE) begin
         first_i[point] = FIRST_W'(signed'(i_q[point])) << GUARD;
         first_q[point] = FIRST_W'(signed'(i_i[point])) << GUARD;
@@ -38,6 +40,7 @@ module bqk_fft
         first_i[point] = FIRST_W'(signed'(i_i[point])) << GUARD;
         first_q[point] = FIRST_W'(signed'(i_q[point])) << GUARD;
       end
+      /* verilator coverage_on */
     end
   end
 
@@ -131,6 +134,8 @@ module bqk_fft
 
   always_comb begin
     for (int unsigned bin = 0; bin < N; bin++) begin
+      // Coverage off for the INVERSE choice, as at the input
+      /* verilator coverage_off */
       if (INVERSE) begin
         o_i[bin] = last_q[fft_bit_reverse(bin, BITS)];
         o_q[bin] = last_i[fft_bit_reverse(bin, BITS)];
@@ -138,6 +143,7 @@ module bqk_fft
         o_i[bin] = last_i[fft_bit_reverse(bin, BITS)];
         o_q[bin] = last_q[fft_bit_reverse(bin, BITS)];
       end
+      /* verilator coverage_on */
     end
   end
 

@@ -32,6 +32,9 @@ module bqk_fft_product
   localparam fft_digits_t DIGITS_A = fft_digits(CONST_A);
   localparam fft_digits_t DIGITS_B = fft_digits(CONST_B);
 
+  // Coverage is off for the functions, because every parameter set holds its
+  // own copy and calls them only with constants, each taking one path.
+  /* verilator coverage_off */
   function automatic int product_field(input int unsigned index, input int unsigned field);
     int unsigned count;
     int digit;
@@ -101,6 +104,7 @@ module bqk_fft_product
     for (int unsigned k = 0; k < level; k++) base = base + level_size(k);
     return base;
   endfunction
+  /* verilator coverage_on */
 
   localparam int unsigned LEVELS = level_count();
   localparam logic [ACC_W-1:0] CARRY_IN = carry_constant();
@@ -121,7 +125,10 @@ module bqk_fft_product
   for (genvar index = 0; index < PRODUCTS; index++) begin : g_product
     localparam int unsigned SHIFT = product_shift(index);
     logic [ACC_W-1:0] operand;
+    // The select depends on the index alone, so its coverage is off.
+    /* verilator coverage_off */
     assign operand = (product_field(index, FIELD_OPERAND) == 1) ? b_wide : a_wide;
+    /* verilator coverage_on */
     if (product_field(index, FIELD_DIGIT) < 0) begin : g_negative
       assign row[index] = ~operand << SHIFT;
     end else begin : g_positive

@@ -29,6 +29,9 @@ module bqk_fft_twiddle
   localparam int unsigned PRE_A_MINUS_B = 1;
   localparam int unsigned PRE_B_MINUS_A = 2;
 
+  // Coverage is off for the functions. Each parameter set holds its own copy
+  // of pre_add, which only root-half twiddles call, and with a constant mode.
+  /* verilator coverage_off */
   function automatic int unsigned pre_mode(input int coef_a, input int coef_b);
     if ((coef_a > 0) == (coef_b > 0)) return PRE_SUM;
     return (coef_a > 0) ? PRE_A_MINUS_B : PRE_B_MINUS_A;
@@ -51,6 +54,7 @@ module bqk_fft_twiddle
       default: return b_wide - a_wide;
     endcase
   endfunction
+  /* verilator coverage_on */
 
   // I is REAL_PART a - IMAG_PART b, Q is IMAG_PART a + REAL_PART b.
   if (ROOT_HALF) begin : g_root_half
