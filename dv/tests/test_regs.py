@@ -4,11 +4,13 @@ from dataclasses import dataclass
 
 import cocotb
 import numpy as np
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, ReadWrite, RisingEdge
 from cocotb.utils import get_sim_time
 
 from apb import ApbMaster
+from model import cdc as cdc_model
 from model import equalizer as eq
 from model import recon
 from model import regs as rm
@@ -18,10 +20,19 @@ from model.regs import RegsInputs, RegsModel
 
 LANES = int(os.environ.get("BQK_LANES", "14"))
 LOW_CSPR = int(os.environ.get("BQK_LOW_CSPR", "0"))
+CDC = int(os.environ.get("BQK_CDC", "0"))
 SEED = int(os.environ.get("BQK_SEED", "1"))
 SHORT = LANES > 28  # the 140-lane suite runs fewer cycles
 PERIOD_PS = 2500
 D_LMS = 17  # loop delay of the LMS design notes
+
+# COMPENSATOR OF A CDC BUILD
+CDC_N = cdc_model.cdc_n(LANES) if CDC else 0
+CDC_LATENCY = cdc_model.latency(LANES) if CDC else 0
+CDC_UNIT = "gen_cdc.u_cdc"
+UNIT_WORD = cdc_model.coefficient_word(cdc_model.COEF_ONE, 0)  # reset value of every bin
+NO_CDC = ("the build has no compensator (CDC = 0), where test_write_readback checks that its"
+          " registers are unmapped")
 
 # TAG LATENCIES OF THE BUILD, CYCLES AFTER o_apply OF THE REGISTERS
 RLANES = 2 * LANES if LOW_CSPR else LANES
@@ -40,9 +51,13 @@ def tag_cycles():
 
 UNIT_TAGS = tag_cycles()
 TAG_AT = {unit: UNIT_TAGS[unit] for unit in TAG_UNITS}
+if CDC:
+    TAG_AT["cdc"] = max(UNIT_TAGS.values()) + CDC_LATENCY
 # The demapper is the last unit that carries the tag, after the FFE and the
-# phase tracker. In the low-CSPR build the decimator sits ahead of the FFE.
-T_TAG = max(UNIT_TAGS.values()) + eq.FFE_LATENCY + eq.CPR_LATENCY + eq.DEMAP_LATENCY
+# phase tracker. In the low-CSPR build the decimator sits ahead of the
+# compensator or the FFE.
+T_TAG = (max(UNIT_TAGS.values()) + CDC_LATENCY + eq.FFE_LATENCY + eq.CPR_LATENCY
+         + eq.DEMAP_LATENCY)
 
 # UNIT INPUTS OF THE REGISTERS: model field, port
 REGS_INPUTS = [
@@ -83,8 +98,6 @@ TAP_COMPARED = [
     ("tap_index", "u_regs.o_tap_index"),
     ("tap_wdata", "u_regs.o_tap_wdata"),
 ]
-WRITABLE = dict(rm.SHADOWS)
-WRITABLE.update(rm.PLAIN)
 
 
 def handle_at(dut, path):
@@ -126,20 +139,28 @@ class Access:
 class RegsEnv:
     """Runs bqk_top one cycle at a time. The register model follows the unit
     inputs of u_regs and is compared with the APB port, o_irq and the unit
-    outputs of u_regs in every cycle after the first reset."""
+    outputs of u_regs in every cycle after the first reset. In a CDC build
+    the bank in use and the saturation flag come from the compensator's
+    outputs, and CDC_DATA reads are answered from the bench's own copy of
+    both coefficient banks, which the model's coefficient writes load."""
 
     def __init__(self, dut, name, rng):
         self.dut = dut
         self.name = name
         self.rng = rng
         self.apb = ApbMaster(dut)
-        self.model = RegsModel(LANES, LOW_CSPR, D_LMS)
+        self.model = RegsModel(LANES, LOW_CSPR, D_LMS, cdc=CDC, cdc_n=CDC_N)
         self.regs = dut.u_regs
         self.compared_handles = [(key, handle_at(dut, path), path)
                                  for key, path in ALWAYS_COMPARED]
         self.tap_handles = [(key, handle_at(dut, path), path) for key, path in TAP_COMPARED]
         self.input_handles = [(key, getattr(self.regs, port)) for key, port in REGS_INPUTS]
         self.tag_handles = {unit: getattr(dut, "u_" + unit).o_apply for unit in TAG_UNITS}
+        self.cdc_unit = handle_at(dut, CDC_UNIT) if CDC else None
+        if CDC:
+            self.tag_handles["cdc"] = self.cdc_unit.o_apply
+        self.cdc_banks = []
+        self.reset_cdc_banks()
         self.cycle = 0
         self.rst_n = 0
         self.adc = self.idle_source()
@@ -149,7 +170,7 @@ class RegsEnv:
         self.accesses = []
         self.events = {}
         self.event_cycles = {}
-        self.tags = {unit: [] for unit in TAG_UNITS}
+        self.tags = {unit: [] for unit in self.tag_handles}
         self.apply_pulses = []
         self.apply_done = []
         self.history = []  # (cycle, rst_n, soft_rst, adc_valid, codes)
@@ -162,6 +183,21 @@ class RegsEnv:
         self.recon_checked = {}
         self.started = time.monotonic()
         self.running = True
+
+    def reset_cdc_banks(self):
+        self.cdc_banks = [[UNIT_WORD] * CDC_N for _ in range(2)]
+
+    def cdc_inputs(self, inputs):
+        unit = self.cdc_unit
+        bank = self.sample(unit.o_active_bank)
+        valid = self.sample(unit.o_valid)
+        saturated = self.sample(unit.o_sat) if valid else 0
+        if self.model.known and None in (bank, valid, saturated):
+            self.mismatch(f"{CDC_UNIT} o_active_bank {bank}, o_valid {valid}, o_sat {saturated} unknown")
+        inputs.cdc_bank = bank or 0
+        inputs.cdc_sat = int(bool(valid and saturated))
+        index = self.model.plain[rm.CDC_INDEX]
+        inputs.cdc_rdata = self.cdc_banks[index >> 8 & 1][index & (CDC_N - 1)]
 
     # SOURCES
     @staticmethod
@@ -244,7 +280,14 @@ class RegsEnv:
                     self.mismatch(f"u_regs input {key} has unknown bits")
                 seen = 0
             setattr(inputs, key, seen)
+        if CDC:
+            self.cdc_inputs(inputs)
         expected = self.model.outputs(inputs)
+        if expected.cdc_write is not None:
+            bank, index, word = expected.cdc_write
+            self.cdc_banks[bank][index] = word
+        if CDC and not self.driven_rst_n:
+            self.reset_cdc_banks()
         if self.model.known:
             self.compare(expected)
         if expected.access:
@@ -437,7 +480,11 @@ async def test_reset_values(dut):
     assert first_data == rm.ID_VALUE, f"ID read {first_data}"
 
     expected = dict(rm.RESET_READS)
-    expected[rm.BUILD] = LANES | LOW_CSPR << 16
+    expected[rm.BUILD] = LANES | LOW_CSPR << 16 | (rm.BUILD_CDC if CDC else 0)
+    if CDC:
+        # CDC_INDEX is read ahead of CDC_DATA, whose read then steps it
+        expected.update({address: value for address, (value, _) in rm.CDC_SHADOWS.items()})
+        expected.update({rm.CDC_INDEX: 0, rm.CDC_DATA: UNIT_WORD})
     expected.update({rm.AGC_GAIN: 0x100, rm.CARRIER_EST: 0, rm.MSE: 0xFFFF,
                      rm.SNR_DB: 0, rm.CPR_PHASE: 0, rm.SNAP_DATA: 0})
     wrong = {}
@@ -453,10 +500,13 @@ async def test_reset_values(dut):
 async def test_write_readback(dut):
     """All ones, all zeros and random words with every strobe pattern into
     every writable register, and errors on read-only and unmapped
-    addresses."""
+    addresses. A CDC build adds CDC_CTRL, CDC_INDEX and CDC_DATA of both
+    banks, and bit 7 of IRQ_ENABLE."""
     env = await started_env(dut, "write readback", 1)
     rng = env.rng
-    registers = sorted(address for address in WRITABLE if address != rm.CTRL)
+    writable = dict(env.model.shadow_map)
+    writable.update(env.model.plain_map)
+    registers = sorted(address for address in writable if address != rm.CTRL)
     for address in registers:
         for data in (0xFFFFFFFF, 0x00000000, int(rng.integers(0, 1 << 32))):
             result = await env.write(address, data)
@@ -467,6 +517,26 @@ async def test_write_readback(dut):
         for strobe in strobes:
             await env.write(address, int(rng.integers(0, 1 << 32)), strobe)
             await env.read(address)
+
+    # coefficients, bank 0 in use since the reset
+    if CDC:
+        for bank in (0, 1):
+            for index in (0, 1, CDC_N // 2, CDC_N - 1):
+                for data, strobe in ((0xFFFFFFFF, 0xF), (0, 0xF),
+                                     (int(rng.integers(0, 1 << 32)), int(rng.integers(0, 16)))):
+                    await env.write(rm.CDC_INDEX, bank << 8 | index)
+                    result = await env.write(rm.CDC_DATA, data, strobe)
+                    assert result.error == (bank == 0) and result.data == 0, (
+                        f"CDC_DATA write to bank {bank} bin {index}: error {result.error}")
+                    await env.write(rm.CDC_INDEX, bank << 8 | index)
+                    await env.read(rm.CDC_DATA)
+        await env.write(rm.CDC_INDEX, 1 << 8 | 9)
+        for strobe in strobes:
+            await env.write(rm.CDC_DATA, int(rng.integers(0, 1 << 32)), strobe)
+        await env.write(rm.CDC_INDEX, 1 << 8 | 9)
+        for _ in strobes:
+            await env.read(rm.CDC_DATA)
+        assert env.events.get("cdc_write", 0) >= 12 + len(strobes)
     # CTRL sets and clears the soft reset
     await env.write(rm.CTRL, 0xFFFFFFFF)
     await env.read(rm.CTRL)
@@ -484,9 +554,12 @@ async def test_write_readback(dut):
         result = await env.read(address)
         assert not result.error and result.data == 0
 
-    unmapped = [address for address in range(0, 0x1000, 4) if address not in rm.MAPPED]
+    unmapped = [address for address in range(0, 0x1000, 4) if address not in env.model.mapped]
+    assert CDC or not {rm.CDC_CTRL, rm.CDC_INDEX, rm.CDC_DATA} & env.model.mapped
     if SHORT:
-        unmapped = sorted(rng.choice(unmapped, size=48, replace=False).tolist())
+        # the compensator's addresses of a CDC = 0 build stay in the sample
+        sample = set(rng.choice(unmapped, size=48, replace=False).tolist())
+        unmapped = sorted(sample | ({rm.CDC_CTRL, rm.CDC_INDEX, rm.CDC_DATA} - env.model.mapped))
     for address in unmapped:
         result = await env.read(address)
         assert result.error and result.data == 0, f"read of unmapped 0x{address:03x}"
@@ -496,7 +569,7 @@ async def test_write_readback(dut):
     for address in (rm.DARK_LEVEL + 1, rm.NCO_FREQ + 2, rm.ID + 3):
         await env.write(address, 0x5A)
         await env.read(address)
-    for address in sorted(rm.MAPPED):
+    for address in sorted(env.model.mapped):
         await env.read(address)
     env.finish()
 
@@ -650,6 +723,9 @@ async def test_soft_reset(dut):
     await env.write(rm.IRQ_ENABLE, 0x7F)
     await env.write(rm.DARK_LEVEL, 5)
     await env.write(rm.CARRIER_SET, 0x155)
+    if CDC:
+        await env.write(rm.CDC_CTRL, 1)
+        await env.write(rm.CDC_INDEX, 1 << 8 | 7)
     await env.cycles(30)
     await env.write(rm.CTRL, 1)
     set_cycle = env.last_access().cycle
@@ -664,6 +740,8 @@ async def test_soft_reset(dut):
         f"apply during soft reset: i_apply_done in cycles {env.apply_done}")
     status = await env.read_value(rm.STATUS)
     assert status & rm.STATUS_SOFT_RST and not status & rm.STATUS_APPLY_BUSY
+    assert not CDC or status & rm.STATUS_CDC_BANK, (
+        "the apply during the soft reset swapped no coefficient bank")
 
     await env.write(rm.CTRL, 0)
     clear_cycle = env.last_access().cycle
@@ -677,6 +755,10 @@ async def test_soft_reset(dut):
         "block offered in the first cycle after the soft reset was not accepted")
     assert first_access == clear_cycle + 2 and not result.error
     assert await env.read_value(rm.CARRIER_SET) == 0x155
+    if CDC:
+        assert await env.read_value(rm.CDC_CTRL) == 1
+        assert await env.read_value(rm.CDC_INDEX) == 1 << 8 | 7
+        assert await env.read_value(rm.STATUS) & rm.STATUS_CDC_BANK
     env.finish()
 
 
@@ -684,7 +766,8 @@ async def test_soft_reset(dut):
 async def test_hard_reset(dut):
     """i_rst_n alone under ADC and APB traffic and during an apply: the
     registers return to reset, no tag survives, and a transfer caught by the
-    reset completes in the second cycle after it."""
+    reset completes in the second cycle after it. In a CDC build the
+    compensator's registers and coefficient banks return to reset too."""
     env = await started_env(dut, "hard reset", 6)
     rng = env.rng
     env.adc = env.random_source(0.9)
@@ -692,6 +775,10 @@ async def test_hard_reset(dut):
         await env.write(rm.IRQ_ENABLE, 0x7F)
         await env.write(rm.LOG_FLOOR, 100 + repeat)
         await env.write(rm.TAP_INDEX, 0x105)
+        if CDC:
+            await env.write(rm.CDC_INDEX, 1 << 8 | 3)
+            await env.write(rm.CDC_DATA, 0x0123_0456)
+            await env.write(rm.CDC_CTRL, 1)
         await env.write(rm.CMD, rm.CMD_APPLY)
         await env.cycles(int(rng.integers(2, T_TAG - 4)))
         transfer = cocotb.start_soon(env.read(rm.LOG_FLOOR))
@@ -716,6 +803,13 @@ async def test_hard_reset(dut):
         assert not status & rm.STATUS_APPLY_BUSY
         for address in (rm.TAP_INDEX, rm.IRQ_ENABLE, rm.LOG_FLOOR):
             assert await env.read_value(address) == rm.RESET_READS[address]
+        if CDC:
+            assert not status & rm.STATUS_CDC_BANK, "STATUS.CDC_BANK set after i_rst_n"
+            assert await env.read_value(rm.CDC_CTRL) == rm.CDC_SHADOWS[rm.CDC_CTRL][0]
+            assert await env.read_value(rm.CDC_INDEX) == 0
+            await env.write(rm.CDC_INDEX, 1 << 8 | 3)
+            word = await env.read_value(rm.CDC_DATA)
+            assert word == UNIT_WORD, f"bank 1 bin 3 reads 0x{word:08x} after i_rst_n"
     env.finish()
 
 
@@ -848,4 +942,56 @@ async def test_bank_swap_status(dut):
         await env.write(rm.TAP_INDEX, (1 - bank) << 8 | 12)
         result = await env.write(rm.TAP_WDATA, 0x00400040)
         assert not result.error, f"tap write into the inactive bank {1 - bank} was refused"
+    env.finish()
+
+
+@cocotb.test()
+async def test_cdc_bank_access(dut):
+    """CDC_CTRL.BANK_SEL reaches STATUS.CDC_BANK with each apply, and
+    CDC_DATA follows the access rules: writes refused on the bank in use and
+    while APPLY_BUSY is set without a step of INDEX, reads allowed on either
+    bank and while busy, and INDEX wrapping within BANK."""
+    if not CDC:
+        pytest.skip(NO_CDC)
+    env = await started_env(dut, "cdc bank access", 10)
+    rng = env.rng
+    env.adc = env.random_source(0.9)
+    last = CDC_N - 1
+    for bank in (1, 0, 1):
+        other = 1 - bank
+        await env.write(rm.CDC_CTRL, bank)
+        await env.write(rm.CMD, rm.CMD_APPLY)
+        await env.write(rm.CDC_INDEX, other << 8 | 5)
+        busy_write = await env.write(rm.CDC_DATA, 0x0100_0100)
+        index = await env.read_value(rm.CDC_INDEX)
+        assert busy_write.error and index == other << 8 | 5, (
+            f"CDC_DATA write while APPLY_BUSY: error {busy_write.error}, CDC_INDEX 0x{index:03x}")
+        busy_read = await env.read(rm.CDC_DATA)
+        assert not busy_read.error, "CDC_DATA read while APPLY_BUSY refused"
+        await env.wait_not_busy()
+        status = await env.read_value(rm.STATUS)
+        assert (status >> 5) & 1 == bank, f"STATUS 0x{status:08x} after CDC_CTRL.BANK_SEL {bank}"
+
+        # the bank in use is read, never written
+        await env.write(rm.CDC_INDEX, bank << 8 | last)
+        result = await env.write(rm.CDC_DATA, int(rng.integers(0, 1 << 32)))
+        index = await env.read_value(rm.CDC_INDEX)
+        assert result.error and index == bank << 8 | last, (
+            f"CDC_DATA write to the bank in use: error {result.error}, CDC_INDEX 0x{index:03x}")
+        result = await env.read(rm.CDC_DATA)
+        index = await env.read_value(rm.CDC_INDEX)
+        assert not result.error and index == bank << 8, f"CDC_INDEX 0x{index:03x} after a read at bin {last}"
+
+        # the other bank across the wrap
+        words = [int(word) for word in rng.integers(0, 1 << 32, size=4)]
+        await env.write(rm.CDC_INDEX, other << 8 | (last - 1))
+        for word in words:
+            result = await env.write(rm.CDC_DATA, word, int(rng.integers(0, 16)))
+            assert not result.error, f"CDC_DATA write to the bank not in use {other} refused"
+        index = await env.read_value(rm.CDC_INDEX)
+        assert index == other << 8 | 2, f"CDC_INDEX 0x{index:03x} after four writes from bin {last - 1}"
+        await env.write(rm.CDC_INDEX, other << 8 | (last - 1))
+        for _ in words:
+            await env.read(rm.CDC_DATA)
+    assert env.events.get("cdc_write", 0) == 12
     env.finish()
