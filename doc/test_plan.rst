@@ -58,7 +58,10 @@ and records each suite's wall time. The 140-lane target measurements are in
      - every register, reset values, byte strobes, PSLVERR, clamps, PREADY
        after reset, apply timing and atomicity across units, APPLY while
        busy and during soft reset, counters and interrupts, tap writes,
-       snapshot, and the active bank after a swap
+       snapshot, and the active bank after a swap; in the compensated
+       builds also the compensator's registers, coefficient writes and
+       reads of both banks, writes refused on the bank in use, and the
+       bank swap by an apply
    * - ``equalizer``
      - ``bqk_top``
      - FFE, phase tracker, MSE, demapper, LMS and tap bank every cycle
