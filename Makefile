@@ -456,3 +456,34 @@ gatesim: $(GATESIM_NETLIST) | check-variant check-tools
 
 clean:
 	rm -rf $(BUILD)
+
+# OPEN EQUIVALENCE
+# equiv-open proves with open tools the units of the kept synthesis that the
+# equivalence check left without an answer. Both sides are cut at their
+# registers, and each word of next states and outputs is proved alone, by
+# enumerating its inputs where they are at most EQ_OPEN_LIMIT and by ABC
+# otherwise. It stays out of ci.
+EQ_OPEN_UNITS ?= bqk_lms_mode bqk_lms_guard bqk_lms_rings bqk_lms_gradient
+EQ_OPEN_ENGINES ?= sim,cec
+EQ_OPEN_GROUP_S ?= 300
+EQ_OPEN_JOBS ?= 2
+EQ_OPEN_LIMIT ?= 28
+EQ_OPEN_CHUNK ?= 64
+EQ_OPEN_BUILD = $(EQ_BUILD)/open
+
+.PHONY: equiv-open
+
+equiv-open: $(EQ_HIER_NETLIST) | check-variant
+	@case "$(BUILD_VARIANT)" in 2sps | 2sps_cdc) ;; \
+	  *) echo "error: equiv-open takes the 2-sps builds only"; exit 1 ;; esac
+	@mkdir -p $(EQ_OPEN_BUILD)
+	@failed=""; \
+	$(foreach unit,$(EQ_OPEN_UNITS), \
+	  FILE_LIST=$(VARIANT_FILE_LIST) LIBS="$(SLOW_LIB_FILES)" ENGINES=$(EQ_OPEN_ENGINES) \
+	  GROUP_SECONDS=$(EQ_OPEN_GROUP_S) JOBS=$(EQ_OPEN_JOBS) LIMIT=$(EQ_OPEN_LIMIT) \
+	  CHUNK=$(EQ_OPEN_CHUNK) PYTHON=$(PYTHON) \
+	  dv/formal/equiv_lms/run.sh $(unit) $(EQ_HIER_NETLIST) $(EQ_OPEN_BUILD)/$(unit) \
+	    $(call eq_unit_parameters,$(unit)) > $(EQ_OPEN_BUILD)/$(unit).log 2>&1 \
+	  || failed="$$failed $(unit)"; tail -n 1 $(EQ_OPEN_BUILD)/$(unit).log;) \
+	if [ -n "$$failed" ]; then echo "error: open equivalence failed for$$failed"; exit 1; fi; \
+	echo "open equivalence passed: $(EQ_OPEN_UNITS)"
