@@ -44,6 +44,8 @@ EQ_WALL_S ?= 7200
 EQ_RSS_GB ?= 12
 EQ_THREADS ?= 4
 EQ_MODE ?= replace
+# Jobs of make equiv: layout, synthesis or both
+EQ_JOBS ?= layout synthesis
 # Hints of equiv-synth, the stages of its synthesis unless a trimmed copy
 # is named
 EQ_HINTS_DIR ?=
@@ -80,7 +82,7 @@ EQ_UNITS_ONLY ?=
 EQ_UNITS_SETTINGS = EQ_UNIT_WALL_S=$(EQ_UNIT_WALL_S) EQ_UNIT_RSS_GB=$(EQ_UNIT_RSS_GB) \
 	EQ_UNIT_THREADS=$(EQ_UNIT_THREADS) EQ_UNIT_PARALLEL=$(EQ_UNIT_PARALLEL) \
 	EQ_WALL_S=$(EQ_WALL_S) EQ_RSS_GB=$(EQ_FLAT_RSS_GB) EQ_THREADS=$(EQ_THREADS) \
-	EQ_UNITS_JOBS="$(EQ_UNITS_JOBS)" EQ_UNITS_ONLY="$(EQ_UNITS_ONLY)"
+	EQ_UNITS_JOBS="$(EQ_UNITS_JOBS)" EQ_UNITS_ONLY="$(EQ_UNITS_ONLY)" EQ_UNIT_SYNTH="$(SYNTH_RUN)"
 EQ_UNITS_RUN = $(TOOLS_DIR)/eqcheck_units.sh
 
 # GATE-LEVEL SIMULATION
