@@ -363,7 +363,7 @@ equiv: | check-variant check-tools
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "error: no routed netlist, run make pnr first"; exit 1; }
 	@test $(PNR_RESULTS)/6_final.v -nt $(PNR_NETLIST) || \
 	  { echo "error: the routed netlist is older than synthesis, run make pnr again"; exit 1; }
-	EQ_WORK=$(EQ_BUILD) EQ_REFERENCE=$(dir $(PNR_NETLIST))ref.v EQ_STAGES=$(dir $(PNR_NETLIST))stages \
+	EQ_JOBS="$(EQ_JOBS)" EQ_WORK=$(EQ_BUILD) EQ_REFERENCE=$(dir $(PNR_NETLIST))ref.v EQ_STAGES=$(dir $(PNR_NETLIST))stages \
 	EQ_SYNTH_NETLIST=$(PNR_NETLIST) EQ_ROUTED_NETLIST=$(PNR_RESULTS)/6_final.v \
 	EQ_TOP=$(TOP) EQ_CLOCK=i_clk EQ_WALL_S=$(EQ_WALL_S) EQ_RSS_GB=$(EQ_RSS_GB) EQ_THREADS=$(EQ_THREADS) EQ_MODE=$(EQ_MODE) \
 	EQ_LIBS="$(SLOW_LIB_FILES) $(MACRO_LIB_FILES)" EQ_GOLDEN_X=$(EQ_GOLDEN_X) \
@@ -373,20 +373,34 @@ equiv: | check-variant check-tools
 # equiv-units proves the PNR_LANES build in parts, for a top too large to be
 # proved whole: a synthesis made for the check keeps every unit as a module
 # with the ports of the text, each unit is proved against its own text with
-# the top's parameters, the top's glue with the units as boxes, and the flat
-# netlist of make pnr against the kept one. Each unit is also synthesized
+# the parameters of its place, the top's glue with the units as boxes, and the
+# flat netlist of make pnr against the kept one. Each unit is also synthesized
 # alone with the same settings, whose stages guide the proof of its module.
-# The FFE's symbol slices and the LMS engine's parts are kept too, because
-# neither the FFE nor the LMS engine as one unit was proved within its budget.
+# The FFE's symbol slices, the LMS engine's parts and the compensator's FFTs,
+# FFT stages, bank and products are kept too, because neither the FFE nor the
+# LMS engine as one unit was proved within its budget.
+EQ_LOW_CSPR = $(if $(filter LOW_CSPR=1,$(VARIANT_PARAMETERS)),1,0)
+EQ_CDC = $(if $(filter CDC=1,$(VARIANT_PARAMETERS)),1,0)
+EQ_RLANES = $(if $(filter 1,$(EQ_LOW_CSPR)),$(shell expr 2 \* $(PNR_LANES)),$(PNR_LANES))
 EQ_UNITS = bqk_regs bqk_ingress bqk_log bqk_hilbert bqk_field bqk_carrier bqk_nco \
 	bqk_tap_bank bqk_ffe bqk_ffe_symbol bqk_cpr bqk_lms bqk_lms_mode bqk_lms_rings \
 	bqk_lms_error bqk_lms_power bqk_lms_gradient bqk_lms_guard bqk_mse bqk_demap bqk_out \
-	$(if $(filter CDC=1,$(VARIANT_PARAMETERS)),bqk_cdc)
-# Parameters of each unit as its parent sets them in the 2-sps builds (the
-# LMS engine's error symbols and gradient depth from bqk_pkg)
+	$(if $(filter 1,$(EQ_LOW_CSPR)),bqk_interp bqk_decim) \
+	$(if $(filter 1,$(EQ_CDC)),bqk_cdc $(EQ_UNITS_BY_PLACE))
+# Units whose parameters are derived inside the compensator, or that take
+# several sets of them. Their parameters are read from the reference of the
+# top with each as a box, and the script synthesizes each set alone.
+EQ_UNITS_BY_PLACE = bqk_fft bqk_fft_stage bqk_cdc_bank bqk_cdc_product
+# Parameters of the other units as their parents set them. The reconstruction
+# runs at twice the lane count in the low-CSPR builds, and the LMS engine's
+# error symbols and gradient depth come from bqk_pkg.
 EQ_UNIT_PARAMETERS = LANES=$(PNR_LANES)
 EQ_UNIT_PARAMETERS_bqk_regs = LANES=$(PNR_LANES) $(VARIANT_PARAMETERS)
-EQ_UNIT_PARAMETERS_bqk_nco = LANES=$(PNR_LANES) LOW_CSPR=0
+EQ_UNIT_PARAMETERS_bqk_log = LANES=$(EQ_RLANES)
+EQ_UNIT_PARAMETERS_bqk_hilbert = LANES=$(EQ_RLANES)
+EQ_UNIT_PARAMETERS_bqk_field = LANES=$(EQ_RLANES)
+EQ_UNIT_PARAMETERS_bqk_carrier = LANES=$(EQ_RLANES)
+EQ_UNIT_PARAMETERS_bqk_nco = LANES=$(EQ_RLANES) LOW_CSPR=$(EQ_LOW_CSPR)
 EQ_UNIT_PARAMETERS_bqk_tap_bank =
 EQ_UNIT_PARAMETERS_bqk_ffe_symbol =
 EQ_UNIT_PARAMETERS_bqk_lms_rings = ERRORS=$(shell expr $(PNR_LANES) / 14)
@@ -397,7 +411,8 @@ eq_unit_parameters = $(strip $(if $(filter undefined,$(origin EQ_UNIT_PARAMETERS
 	$(EQ_UNIT_PARAMETERS),$(EQ_UNIT_PARAMETERS_$(1))))
 EQ_HIER_NETLIST = $(SYNTH_BUILD)/hier_lanes$(PNR_LANES)/$(TOP).v
 EQ_UNIT_BUILD = $(SYNTH_BUILD)/alone_lanes$(PNR_LANES)
-EQ_UNIT_NETLISTS = $(foreach unit,$(EQ_UNITS),$(EQ_UNIT_BUILD)/$(unit)/$(unit).v)
+EQ_UNIT_NETLISTS = $(foreach unit,$(filter-out $(EQ_UNITS_BY_PLACE),$(EQ_UNITS)), \
+	$(EQ_UNIT_BUILD)/$(unit)/$(unit).v)
 EQ_UNIT_THREADS ?= 2
 
 $(SYNTH_BUILD)/hier_lanes%/$(TOP).v: $(VARIANT_SOURCES) syn/bqk.sdc $(TOOLS_DIR)/synth.tcl | check-variant check-tools
@@ -414,13 +429,11 @@ $(EQ_UNIT_BUILD)/$(1)/$(1).v: $$(VARIANT_SOURCES) syn/bqk.sdc $$(TOOLS_DIR)/synt
 	SYNTH_PARAMETERS="$$(call eq_unit_parameters,$(1))" SYNTH_STAGES=$$(@D)/stages \
 	$$(SYNTH_RUN) > $$(@D)/synth.log 2>&1 || { tail -n 40 $$(@D)/synth.log; rm -f $$@; exit 1; }
 endef
-$(foreach unit,$(EQ_UNITS),$(eval $(call eq_unit_rule,$(unit))))
+$(foreach unit,$(filter-out $(EQ_UNITS_BY_PLACE),$(EQ_UNITS)),$(eval $(call eq_unit_rule,$(unit))))
 
 .PHONY: equiv-units
 
 equiv-units: $(EQ_HIER_NETLIST) $(EQ_UNIT_NETLISTS) | check-variant check-tools
-	@case "$(BUILD_VARIANT)" in 2sps | 2sps_cdc) ;; \
-	  *) echo "error: equiv-units takes the 2-sps builds only"; exit 1 ;; esac
 	@test -f $(PNR_NETLIST) || { echo "error: $(PNR_NETLIST) is missing, synthesize it first"; exit 1; }
 	@for source in $(VARIANT_SOURCES); do \
 	  test $(PNR_NETLIST) -nt $$source || { echo "error: $(PNR_NETLIST) is older than $$source"; exit 1; }; \
@@ -428,6 +441,7 @@ equiv-units: $(EQ_HIER_NETLIST) $(EQ_UNIT_NETLISTS) | check-variant check-tools
 	EQ_WORK=$(EQ_BUILD)/units EQ_TOP=$(TOP) EQ_CLOCK=i_clk EQ_FILE_LIST=$(VARIANT_FILE_LIST) \
 	EQ_PARAMETERS="LANES=$(PNR_LANES) $(VARIANT_PARAMETERS)" \
 	EQ_UNITS="$(foreach unit,$(EQ_UNITS),$(unit):$(subst $(space),$(comma),$(call eq_unit_parameters,$(unit))))" \
+	EQ_UNITS_BY_PLACE="$(filter $(EQ_UNITS_BY_PLACE),$(EQ_UNITS))" $(SYNTH_SETTINGS) \
 	EQ_UNIT_HINTS=$(EQ_UNIT_BUILD) EQ_HIER_NETLIST=$(EQ_HIER_NETLIST) EQ_FLAT_NETLIST=$(PNR_NETLIST) \
 	EQ_LIBS="$(SLOW_LIB_FILES) $(MACRO_LIB_FILES)" EQ_GOLDEN_X=$(EQ_GOLDEN_X) \
 	$(EQ_UNITS_SETTINGS) $(EQ_UNITS_RUN)
