@@ -79,6 +79,8 @@ REGS_INPUTS = [
     ("cpr_phase", "i_cpr_phase"),
     ("dd_mode", "i_dd_mode"),
     ("mode_hold", "i_mode_hold"),
+    ("lms_z2", "i_lms_z2"),
+    ("lms_z4", "i_lms_z4"),
 ]
 # outputs compared in every cycle: model field, handle path
 ALWAYS_COMPARED = [
@@ -486,7 +488,8 @@ async def test_reset_values(dut):
         expected.update({address: value for address, (value, _) in rm.CDC_SHADOWS.items()})
         expected.update({rm.CDC_INDEX: 0, rm.CDC_DATA: UNIT_WORD})
     expected.update({rm.AGC_GAIN: 0x100, rm.CARRIER_EST: 0, rm.MSE: 0xFFFF,
-                     rm.SNR_DB: 0, rm.CPR_PHASE: 0, rm.SNAP_DATA: 0})
+                     rm.SNR_DB: 0, rm.CPR_PHASE: 0, rm.LMS_Z2: 0, rm.LMS_Z4: 0,
+                     rm.SNAP_DATA: 0})
     wrong = {}
     for address, value in sorted(expected.items()):
         result = await env.read(address)
@@ -942,6 +945,29 @@ async def test_bank_swap_status(dut):
         await env.write(rm.TAP_INDEX, (1 - bank) << 8 | 12)
         result = await env.write(rm.TAP_WDATA, 0x00400040)
         assert not result.error, f"tap write into the inactive bank {1 - bank} was refused"
+    env.finish()
+
+
+@cocotb.test()
+async def test_monitor_reads(dut):
+    """Every monitor reads its input in the access cycle under ADC traffic,
+    and LMS_Z2 and LMS_Z4 are read while the LMS means are nonzero and
+    moving."""
+    env = await started_env(dut, "monitor reads", 11)
+    env.adc = env.random_source(1.0)
+    await env.cycles(T_TAG + 40)
+    reads = {address: [] for address in rm.MONITORS}
+    for _ in range(4 if SHORT else 12):
+        for address in sorted(rm.MONITORS):
+            reads[address].append(await env.read_value(address))
+        await env.cycles(int(env.rng.integers(1, 8)))
+    dut._log.info(f"LMS_Z2 reads {[hex(value) for value in reads[rm.LMS_Z2]]}, "
+                  f"LMS_Z4 reads {[hex(value) for value in reads[rm.LMS_Z4]]}")
+    for address in (rm.LMS_Z2, rm.LMS_Z4):
+        nonzero = [value for value in reads[address] if value]
+        assert len(nonzero) == len(reads[address]), (
+            f"0x{address:03x} read zero under traffic: {reads[address]}")
+        assert len(set(nonzero)) >= 2, f"0x{address:03x} never changed: {reads[address]}"
     env.finish()
 
 
