@@ -101,9 +101,14 @@ def change_constant(text):
     return None
 
 
+# A zero of any width or base is extended or cut to the target, so it is the
+# same assignment as '0.
+ZERO_LITERAL = re.compile(r"(\d+)?'[sS]?[bBoOdDhH]\s*[0_]+|'0|0[0_]*")
+
+
 def stuck_at_zero(text):
     found = re.match(r"(\s*[\w.\[\]:+\- ]+?\s*)(<=|=)(\s*)(.+?);(.*)$", text)
-    if not found or found.group(4).strip() in ("'0", "0"):
+    if not found or ZERO_LITERAL.fullmatch(found.group(4).strip()):
         return None
     return f"{found.group(1)}{found.group(2)}{found.group(3)}'0;{found.group(5)}"
 
@@ -118,6 +123,20 @@ OPERATORS = [
     ("change a constant by 1", change_constant),
     ("stuck at 0", stuck_at_zero),
 ]
+
+
+def same_code(original, mutated):
+    return original.split() == mutated.split()
+
+
+def faults(code):
+    """(label, mutated line) of every operator that changes the code."""
+    found = []
+    for label, operator in OPERATORS:
+        mutated = operator(code)
+        if mutated is not None and not same_code(code, mutated):
+            found.append((label, mutated))
+    return found
 
 
 # ELIGIBLE LINES
@@ -146,7 +165,7 @@ def eligible_lines(path):
         code = re.sub(r"//.*", "", raw).rstrip()
         if not code.strip() or SKIPPED_START.match(code.strip()):
             continue
-        if not any(operator(code) for _, operator in OPERATORS):
+        if not faults(code):
             continue
         kind = "control" if CONTROL_WORDS.search(code) else "datapath"
         lines.append((number, code, kind))
@@ -234,7 +253,7 @@ def main():
         name, number = place.rsplit(":", 1)
         raw = (ROOT / name).read_text().splitlines()[int(number) - 1]
         code = re.sub(r"//.*", "", raw).rstrip()
-        usable = [(label, operator(code)) for label, operator in OPERATORS if operator(code)]
+        usable = faults(code)
         label, mutated = usable[chooser.randrange(len(usable))]
         kind = "control" if CONTROL_WORDS.search(code) else "datapath"
         new_rows.append(

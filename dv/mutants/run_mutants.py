@@ -31,6 +31,12 @@ def read_rows():
     return rows
 
 
+def replacement(row):
+    """Id of the row drawn in place of this one, or an empty string."""
+    found = re.match(r"replaced by (M\d+):", row["status"])
+    return found.group(1) if found else ""
+
+
 # LOCATING THE OLD TEXT
 # Lines move while the RTL is edited, so the old text is searched for when the
 # recorded line no longer holds it, ignoring comments and spacing. Of several
@@ -150,29 +156,37 @@ def main():
     except (OSError, ValueError) as error:
         print(f"error: {error}")
         return 2
+    every_id = {row["id"] for row in rows}
     if options.only:
         wanted = {item.strip() for item in options.only.split(",")}
-        unknown = wanted - {row["id"] for row in rows}
+        unknown = wanted - every_id
         if unknown:
             print("error: no mutant " + ", ".join(sorted(unknown)))
             return 2
         rows = [row for row in rows if row["id"] in wanted]
+    # A row whose fault turned out to be no fault stays in the table, names the
+    # row drawn in its place, and is not run.
     bad_status = [
         row["id"]
         for row in rows
-        if row["status"] != "active" and not (
-            row["status"].startswith("waived:") and row["status"][7:].strip()
-        )
+        if row["status"] != "active"
+        and not (row["status"].startswith("waived:") and row["status"][7:].strip())
+        and not (replacement(row) in every_id and row["status"].partition(":")[2].strip())
     ]
     if bad_status:
-        print("error: status must be 'active' or 'waived: REASON': " + ", ".join(bad_status))
+        print("error: status must be 'active', 'waived: REASON' or 'replaced by ID: REASON'"
+              " with ID in the table: " + ", ".join(bad_status))
         return 2
+    replaced_rows = [row for row in rows if replacement(row)]
+    rows = [row for row in rows if not replacement(row)]
     waived_rows = [row["id"] for row in rows if row["status"].startswith("waived")]
     if len(waived_rows) > 2:
         print("error: more than two mutants are waived: " + ", ".join(waived_rows))
         return 1
     if not rows:
-        print(f"no mutants in {TABLE.name}, so none were run")
+        for row in replaced_rows:
+            print(f"{row['id']} {row['status']}")
+        print(f"no mutants to run in {TABLE.name}, so none were run")
         return 0
 
     options.build.mkdir(parents=True, exist_ok=True)
@@ -198,12 +212,17 @@ def main():
         elif outcome not in ("killed", "survived, proved equivalent"):
             failed.append(row["id"])
         lines.append("\t".join([row["id"], row["unit"], row["kind"], row["suite"], outcome, detail]))
+    for row in replaced_rows:
+        outcome, _, reason = row["status"].partition(":")
+        lines.append("\t".join([row["id"], row["unit"], row["kind"], row["suite"], outcome,
+                                "not run, " + reason.strip()]))
     (options.build / "summary.tsv").write_text("\n".join(lines) + "\n")
     for line in lines:
         print(line)
     killed = sum(1 for outcome, _ in outcomes if outcome == "killed")
     proved = sum(1 for outcome, _ in outcomes if outcome == "survived, proved equivalent")
-    print(f"{killed} of {len(rows)} mutants killed, {proved} proved equivalent")
+    print(f"{killed} of {len(rows)} mutants killed, {proved} proved equivalent, "
+          f"{len(replaced_rows)} replaced and not run")
     if failed:
         print("FAILED: " + ", ".join(failed))
         return 1
