@@ -262,7 +262,7 @@ Pipeline and latency
      - window samples, slot valid bits, bank of the block
    * - forward FFT
      - ``3T + 1``
-     - see FFT Pipeline and latency
+     - those of every FFT pair, below
    * - pre-add and bank select
      - 1
      - ``a``, ``b``, ``a + b``, the coefficient of the block's bank
@@ -274,7 +274,7 @@ Pipeline and latency
      - ``y``, clamp flags
    * - inverse FFT
      - ``3T + 1``
-     - see FFT Pipeline and latency
+     - those of every FFT pair, below
    * - output rounding and selection
      - 1
      - ``o_i``, ``o_q``, ``o_valid``, ``o_sat``
@@ -282,12 +282,56 @@ Pipeline and latency
 The block on ``i_i`` and ``i_q`` in cycle ``c`` comes out on ``o_i`` and
 ``o_q`` in cycle ``c + LATENCY``, with ``LATENCY = cdc_latency(LANES,
 OVERLAP)``: 25 cycles at 140 lanes and 19 at 14 lanes (also 19 at 14 lanes
-with ``OVERLAP = 16``). ``o_i`` and ``o_q`` are unspecified while ``o_valid``
-is low, and the datapath registers are not reset.
+with ``OVERLAP = 16``).
 
 The apply tag passes at the same latency: ``o_apply`` in cycle ``c +
 LATENCY`` is ``i_apply`` of cycle ``c``, whatever the valid bits and the
 soft reset, and only ``i_rst_n`` clears the tag pipeline.
+
+Inside each FFT (``bqk_fft``, with its pairs, twiddle stages and parameters
+described under FFT below) every pair takes one cycle for its two butterfly
+layers (two carry-propagate adds in series, the ``-j`` is a swap and a
+choice of add or subtract) and, when it has a twiddle stage, two more. In
+general the first registers the operands of the twiddle product, and for
+the ``(±1 ± j)/√2`` points it forms the sum or difference of I and Q on the
+way. The second holds the carry-save tree, the final add and the rounding.
+Points with a trivial twiddle pass the same two registers, so every point
+of a stage has the same latency. The radix-2 stage takes one cycle.
+
+A general twiddle whose final add spans more than ``FFT_SPLIT_SUM = 32``
+bits (``F + SHIFT + OUT_W``, which is every twiddle stage of the inverse
+instance) is split differently. Its first cycle holds the tree and the low
+part of the final add, and its register takes the result bits below the top
+``FFT_SPLIT_W = 10``, the carry out of them, and the top 10 bits of both
+tree rows. The second cycle adds those. We split these because synthesis
+builds the final add as a ripple chain while the clock allows, and with the
+tree and a 34 to 36-bit add in one cycle the path left no margin. The forward
+instance, whose final adds span 27 to 31 bits, keeps the operand register,
+because its stages alone left +212 ps and more by the layout estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``N``
+     - FFT latency (cycles)
+   * - 32
+     - 7
+   * - 64
+     - 7
+   * - 256
+     - 10
+
+In general the FFT latency is ``3T + 1`` cycles, returned by
+``bqk_cdc_pkg::fft_latency(N)``. With the vector on the FFT's ``i_i`` and
+``i_q`` in cycle ``c``, the result is on its ``o_i`` and ``o_q`` in cycle
+``c + 3T + 1``, and
+
+.. code-block:: text
+
+   o_valid(c + 3T + 1) = i_valid(c) AND i_rst_n in every cycle from c to c + 3T
+
+In the compensator and in each FFT, ``o_i`` and ``o_q`` are unspecified
+while ``o_valid`` is low, and the datapath registers are not reset.
 
 Banks and bank select
 ---------------------
@@ -741,7 +785,8 @@ every stage holds all ``N`` points, the reordering between stages is wiring,
 and the bit-reversed result is put back in natural order by wiring at the
 output. The inverse transform is the forward transform with I and Q swapped
 at the input and at the output, and its ``1/N`` is a shift that the caller
-applies when it rounds the result.
+applies when it rounds the result. The stages of its pipeline and its
+latency are given with the compensator's, under Pipeline and latency.
 
 Butterfly sums are exact. Each point is rounded once per twiddle stage, and
 nowhere else. The twiddle factors are constants, recoded at elaboration into
@@ -1045,53 +1090,6 @@ signals.
 transform, so its rounding works on the largest signal. ``SHIFT = 2`` in
 the inverse instance removes that growth again stage by stage, which keeps
 the inverse widths within 24 bits at ``N = 256``.
-
-Pipeline and latency
-~~~~~~~~~~~~~~~~~~~~
-
-Every pair takes one cycle for its two butterfly layers (two
-carry-propagate adds in series, the ``-j`` is a swap and a choice of add or
-subtract) and, when it has a twiddle stage, two more. In general the first
-registers the operands of the twiddle product, and for the ``(±1 ± j)/√2``
-points it forms the sum or difference of I and Q on the way. The second
-holds the carry-save tree, the final add and the rounding. Points with a
-trivial twiddle pass the same two registers, so every point of a stage has
-the same latency. The radix-2 stage takes one cycle.
-
-A general twiddle whose final add spans more than ``FFT_SPLIT_SUM = 32``
-bits (``F + SHIFT + OUT_W``, which is every twiddle stage of the inverse
-instance) is split differently. Its first cycle holds the tree and the low
-part of the final add, and its register takes the result bits below the top
-``FFT_SPLIT_W = 10``, the carry out of them, and the top 10 bits of both
-tree rows. The second cycle adds those. We split these because synthesis
-builds the final add as a ripple chain while the clock allows, and with the
-tree and a 34 to 36-bit add in one cycle the path left no margin. The forward
-instance, whose final adds span 27 to 31 bits, keeps the operand register,
-because its stages alone left +212 ps and more by the layout estimate.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``N``
-     - Latency (cycles)
-   * - 32
-     - 7
-   * - 64
-     - 7
-   * - 256
-     - 10
-
-In general the latency is ``3T + 1`` cycles, returned by
-``bqk_cdc_pkg::fft_latency(N)``. With the vector on ``i_i`` and ``i_q`` in
-cycle ``c``, the result is on ``o_i`` and ``o_q`` in cycle ``c + 3T + 1``,
-and
-
-.. code-block:: text
-
-   o_valid(c + 3T + 1) = i_valid(c) AND i_rst_n in every cycle from c to c + 3T
-
-``o_i`` and ``o_q`` are unspecified while ``o_valid`` is low. The datapath
-registers are not reset.
 
 Twiddle products
 ~~~~~~~~~~~~~~~~
