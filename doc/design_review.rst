@@ -117,7 +117,7 @@ for none, and the test or run that covers it.
      - The 40,000-cell figure is where reduced sizes or unit-by-unit layout
        become allowed, not a ceiling. Whole-build layout at 14 lanes, unit
        by unit from the same configuration as the fallback.
-     - ``make pnr``, see the README for how far it was run.
+     - ``make pnr``, see Measured results for how far it was run.
    * - DR-11
      - Simulating the 140-lane top would exceed the CI time aim.
      - medium
@@ -234,7 +234,7 @@ for none, and the test or run that covers it.
      - medium
      - None. The convergence figure holds from ``i_rst_n`` or from a bank
        swap after the hold, as the LMS notes state.
-     - Not tested. Listed in the README's known issues.
+     - Not tested. Listed in the known issues.
    * - DR-24
      - The apply-tag count, ``APPLY_BUSY`` time and ADC-to-LLR latency were
        given for the 2-sps build only.

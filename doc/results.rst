@@ -1,0 +1,386 @@
+Measured results
+================
+
+Every figure below names the make target that measured it. The limits of
+the compensated builds are the targets set for the compensator option,
+which repeat the release targets on the 80 km link and add a 0.05 dB
+budget for the stage. The +50 ps aim of the synthesis rows is our own
+margin for layout, not a requirement.
+
+The RTL of this release adds the LMS mode hold, the per-tap saturation
+flags of the tap bank, the demapper's digit decode and the phase
+tracker's integrator limit. Every sign-off row (the 140-lane syntheses of
+all four builds, the 14-lane layouts with their equivalence checks and
+netlist simulations), the test suites, the coverage, mutant and formal
+runs of ``make ci`` and the 140-lane target runs are of the present RTL.
+The layouts of the 2-sps, low-CSPR and compensated 2-sps builds ran before
+coverage comments were added to the FFT's files, and the 14-lane
+synthesis of the compensated low-CSPR build run again after them wrote the
+same netlist byte for byte. Rows that name an earlier revision were not
+run again. The model studies ran on the present model.
+
+Throughput, latency and accuracy
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+     - Make target
+   * - throughput over 10,000 cycles with bank swaps, mode changes, LMS
+       freeze and guard slips
+     - 2-sps: 9,951 beats in the 9,951 cycles after the pipeline filled;
+       low-CSPR: 9,939 beats in 9,939 cycles; no bubble; compensated
+       builds with compensator bank swaps and forced mode changes added
+       (11 and 12 mode changes, 5 guard slips): no bubble in either
+     - one block per clock, no bubble
+     - ``make targets`` (``target_140``, ``target_lowcspr_140``,
+       ``cdc_target_140``, ``cdc_target_lowcspr_140``)
+   * - ADC-to-LLR latency with ``i_tready`` high
+     - 2-sps: 47 cycles at 140 lanes, 49 at 14; low-CSPR: 57 at 140 lanes,
+       58 at 14; with the compensator 72 and 68 (2-sps) and 82 and 77
+       (low-CSPR), the same on the reset bank and an 80 km bank
+     - fixed, at most 64 in the 2-sps build without the compensator
+     - ``make targets``, ``make test``
+   * - output SNR against the floating-point receiver with the same tap
+       counts, 16-QAM, 20 dB SNR, 10 dB CSPR (2-sps) and 6 dB CSPR
+       (low-CSPR), reset LMS settings
+     - 2-sps: 11.59 dB against 11.56 dB with the LMS adapting, 11.57 dB
+       against 11.41 dB with the taps frozen; low-CSPR: 9.71 dB against
+       9.77 dB adapting, 9.67 dB against 9.69 dB frozen
+     - within 0.5 dB
+     - ``make targets``
+   * - output SNR on the 80 km link with H for 80 km against the
+       floating-point receiver with an ideal overlap-save compensator of the
+       same ``CDC_N`` and H and the same tap counts, 16-QAM, 20 dB SNR,
+       10 dB CSPR (2-sps) and 6 dB CSPR (low-CSPR), compensated builds
+     - 2-sps: 10.81 dB, 0.05 dB below the float receiver with the LMS
+       adapting (0.02 dB with the taps frozen); low-CSPR: 9.26 dB, 0.05 dB
+       below (0.03 dB frozen, 0.26 dB before the integrator limit)
+     - within 0.5 dB
+     - ``make targets`` (``cdc_target_140``, ``cdc_target_lowcspr_140``,
+       ``test_accuracy_80km``)
+   * - cost of the compensator with a unit bank on the 40 km reference
+       link, against the bit-exact model of the build without it on the
+       same codes, registers and taps
+     - 2-sps: -0.001 dB with the taps frozen, -0.003 dB adapting;
+       low-CSPR: -0.002 dB and -0.009 dB (0.033 dB frozen in the 2-sps
+       build before the phase tracker's integrator limit)
+     - within 0.05 dB
+     - ``make targets`` (``test_compensator_cost``)
+   * - output SNR of the floating-point receivers on the reference link
+       (16-QAM, 10 dB CSPR, 20 dB SNR, roll-off 0.1)
+     - 21.6 dB with the intensity detected at 4 samples per symbol in
+       30.8 GHz, 14.2 dB with the ADC's 28 GHz band and ideal
+       interpolation, 12.0 dB at 2 samples per symbol, 11.6 dB with the 63
+       Hilbert taps, 12.7 dB for the low-CSPR receiver with its half-band
+       filters and 63 Hilbert taps (9.8 dB at 6 dB CSPR)
+     - none
+     - ``make targets``
+   * - field error against the floating-point receiver with the same tap
+       counts and filter design rule, 140 lanes
+     - 2-sps -39.0 dB; low-CSPR -41.2 dB, split by stage in the upsampler
+       notes
+     - none
+     - ``make targets``, ``make field-budget``
+   * - output SNR against ``LOG_FLOOR`` with least-squares taps, reference
+       links
+     - best at 64 once the AGC gain has settled: +0.36 dB (2-sps) and
+       +1.37 dB (low-CSPR) over a floor of 1
+     - none
+     - ``make floor-sweep``
+   * - AGC and carrier loops at 140 lanes after a 3 dB step, smallest and
+       largest shift, both builds
+     - settled at the smallest shift, tracking the first-order loop at the
+       largest, no limit reached, every block equal to the model
+     - none
+     - ``make test`` (``loops_140``, ``loops_lowcspr_140``)
+
+LMS convergence and start-up
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+     - Make target
+   * - convergence at a step of 2^-10 from the best of eight preloads for
+       40 km (two window phases, four fractional delays) ranked by the
+       running ``K`` with the LMS frozen, swapped in at the link's random
+       sampling phase, on the reference links
+     - 2-sps: from -10.67 dB, in decision-directed mode from the swap,
+       within 1 dB after 700 symbols and -11.09 dB at 30,000, 0.22 dB above
+       the -11.31 dB held from the least-squares taps; low-CSPR: from
+       -7.14 dB, decision-directed after 51 blocks, within 1 dB after 5,250
+       symbols and -8.96 dB at 30,000, 0.74 dB above -9.70 dB
+     - within 1 dB of steady state in 30,000 symbols
+     - ``make targets`` (``convergence_140``, ``convergence_lowcspr_140``)
+   * - convergence from taps preloaded for 46 km on a clean 40 km link
+       (14 dB CSPR, 30 dB SNR, roll-off 0.01), 2-sps
+     - from 3.91 dB above steady state: within 1 dB after 21,910 symbols,
+       0.84 dB above at 30,000
+     - within 1 dB in 30,000 symbols
+     - ``make targets`` (``target_140``)
+   * - convergence at a step of 2^-10 behind the bank for 80 km from the
+       best of eight firmware preloads (two window phases, four fractional
+       delays in the FFE taps) ranked by the running ``K`` with the LMS
+       frozen, compensated builds, 140 lanes
+     - 2-sps: from -10.12 dB, decision-directed from block 44, -10.94 dB
+       at 30,000 symbols, 0.14 dB above the -11.08 dB held from the
+       least-squares taps, within 1 dB after 700 symbols. Low-CSPR: from
+       -7.55 dB, decision-directed from block 51, within 1 dB after 9,240
+       symbols but 1.25 dB above -9.69 dB at 30,000, so it misses (known
+       issues). In the model study the preload meets the target on all
+       five sampling phases of the 2-sps build and three of five of the
+       low-CSPR build (+1.41 and +1.09 dB on the other two)
+     - within 1 dB of steady state in 30,000 symbols
+     - ``make targets`` (``cdc_lms_target_140``,
+       ``cdc_lms_target_lowcspr_140``), ``make cdc-startup``
+   * - the LMS at k = 10 from the least-squares taps behind the bank for
+       80 km, 4,000 blocks
+     - within 0.18 dB (2-sps, sampling phase 0.437) and 0.15 dB
+       (low-CSPR, 1.201) of the same taps frozen at 140 lanes, and within
+       0.04 to 0.12 dB on all ten phases of the model study, once the
+       phase tracker's integrator is limited (before the limit one
+       low-CSPR phase ended at -5.47 dB, a false frequency lock)
+     - within 1 dB
+     - ``make targets`` (``cdc_lms_target_140``,
+       ``cdc_lms_target_lowcspr_140``), ``make cdc-startup``
+   * - convergence at a step of 2^-10 from the reset taps behind the bank
+       for 80 km, compensated builds
+     - 2-sps: from -4.80 dB, decision-directed from block 756, 2.54 dB
+       above the -10.13 dB held from the least-squares taps at 30,000
+       symbols; low-CSPR: from 0.55 dB, never decision-directed in 70,000
+       symbols, 7.56 dB above -9.66 dB at 30,000. In
+       the model study the reset start reaches decision-directed mode and
+       holds it on four of five phases of each build
+     - none since the target is measured from a preload (the tests keep
+       the 1 dB limit and are listed as known failing)
+     - ``make targets`` (``test_convergence_80km``), ``make cdc-startup``
+   * - start from ``i_rst_n`` with every register but ``NCO_FREQ`` at its
+       reset value, reference links, 140 lanes
+     - decision-directed mode after 770 blocks in both builds (polled every
+       250 blocks), held to the end; output gain 0.33 dB and 0.89 dB below
+       the float taps'
+     - decision-directed mode
+     - ``make targets`` (``lms_target_140``, ``lms_target_lowcspr_140``)
+   * - forced radius-directed mode from the floating-point taps, k = 10,
+       8,000 blocks, 140 lanes
+     - 2-sps: MSE +0.51 dB; low-CSPR: +0.42 dB; gain within 0.5 dB, no
+       tap saturated
+     - MSE within 1 dB, gain within 0.5 dB
+     - ``make targets`` (``lms_target_140``, ``lms_target_lowcspr_140``)
+   * - a false state (gain 0.7 with junk taps, forced decision-directed,
+       then automatic), 140 lanes
+     - left by ``K`` after 62 blocks (2-sps) and 69 blocks (low-CSPR), once
+       the hold that the return to automatic starts has ended,
+       decision-directed again after 606 and 919 blocks, gain 0.66 dB and
+       0.81 dB below the float taps'
+     - none (the test allows 1 dB)
+     - ``make targets`` (``lms_target_140``, ``lms_target_lowcspr_140``)
+   * - LMS at k = 6 and k = 16 from the floating-point taps, 320 blocks
+     - 2-sps, 10 dB CSPR: at most 0.98 dB above frozen taps on the same
+       symbols at k = 6 and 0.49 dB at k = 16; low-CSPR, 6 dB CSPR: up
+       0.89 dB (radius-directed) and 1.45 dB (decision-directed, which
+       fails, see known issues) at k = 6,
+       0.56 dB and 0.05 dB at k = 16; forced radius-directed on a clean
+       link, 140 lanes, at k = 6 and k = 16: 16-QAM +0.51 and +0.21 dB,
+       64-QAM +0.36 and +0.33 dB (2-sps), 16-QAM -0.13 and +0.43 dB,
+       64-QAM -0.04 and +0.35 dB (low-CSPR); no tap saturated
+     - none (the tests allow 1 dB over 320 blocks at either end of the k
+       range)
+     - ``make test`` (``review_140``), ``make targets``
+   * - LMS start-up in the model at the reset settings, both reference
+       links, 4,000 blocks at 140 lanes, k = 10
+     - every start reaches decision-directed mode and none settles in a
+       collapsed gain or the false state; the starts from a gain of 0.35 to
+       1.7, from random taps at -3 to -7 dB, a T/4 delay and the false
+       state end within 0.5 dB of gain and 1 dB of MSE of the float taps;
+       seven rows miss by up to 0.8 dB (reset taps, a start 10 dB above,
+       a 3T/8 delay, forced radius-directed mode at k = 10 on the 2-sps
+       link, whose taps frozen already rise 0.72 dB over the same blocks).
+       64-QAM on three links: the float taps and the preloads of the 2-sps
+       links pass; the low-CSPR preload ends 3.5 dB high, and the starts
+       from reset and from the false state end in decision-directed mode
+       5.1 to 7.0 dB above the float taps (known issues)
+     - none
+     - ``make lms-startup`` (exits 1 on the failing rows)
+   * - 64-QAM start from ``i_rst_n`` with only ``DEMAP_CTRL.QAM64`` and
+       ``NCO_FREQ`` written, clean 40 km link, and a 64-QAM false state,
+       140 lanes
+     - decision-directed mode only after 9,296 (2-sps) and 7,490
+       (low-CSPR) blocks, not held over the last windows, gain 0.47 and
+       0.5 dB below the float taps'; the false state is left after 50 and
+       62 blocks, by the power below the window
+     - decision-directed mode, held, gain within 1 dB
+     - ``make targets`` (``qam64_target_140``, ``qam64_target_lowcspr_140``)
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+     - Make target
+   * - test suites
+     - 306 tests in 44 suites, 10 of these tests in 8 suites known
+       failing, 33 minutes
+       of simulation in all
+     - none
+     - ``make test``
+   * - line and branch coverage of the 14-lane suites of both builds, with
+       and without the compensator, and of the FFT unit suites on
+       Verilator, merged and for each build
+     - 98.8 % of lines, 99.3 % of branches merged, and the same for each
+       build on the data of the whole run. On their own suites alone the
+       builds reach 98.3 % and 95.8 % (2-sps), 98.7 % and 96.0 %
+       (low-CSPR), 90.8 % and 97.3 % (compensated 2-sps), 92.0 % and
+       97.4 % (compensated low-CSPR) and 100 % (FFT). 37 of 38 cover points hit,
+       among them entry and exit by ``K``, an exit by the power inside a
+       hold and a forced mode inside a hold, the other listed with its
+       reason in ``dv/coverage_waivers.tsv``
+     - 90 %
+     - ``make coverage``
+   * - one-line RTL faults, 51 rows, 39 over the ten units (10 of them on
+       the reworked LMS, 4 on the mode switch's running means), 6 on the
+       FFT and 6 on the rest of the compensator, half in control logic
+     - 48 killed, 2 proved equivalent, 1 waived on its reason (its proof
+       at 2 lanes passed in 19 minutes and runs under
+       ``make mutants-slow``). One of the two proved equivalent, M050,
+       was the original code. It stays in the table as replaced by M054,
+       which survives ``mode_hold_14`` and was proved equivalent in 593 s
+       when run alone (the check alone took 47 s once the LMS products are
+       modules of their own)
+     - a survivor gets a new test or is proved equivalent, at most two
+       waived
+     - ``make mutants``, M054 with ``MUTANTS=M054``
+   * - output buffer ordering and its 4-cycle presentation rule, apply
+       atomicity, saturating counters, every unit's apply at its fixed
+       latency in both builds, the compensator's bank select changing
+       only on the tagged block, and the LMS mode hold
+     - proved by k-induction at 14 lanes, at depth 3 (output buffer) and
+       12 (registers, apply tag); the bank select at depth 10 to 14 on the
+       compensator alone at 8, 64 and 256 points and on both compensated
+       tops at 14 lanes; two changes of the mode by MSE or ``K`` at least
+       17 valid blocks apart, proved without a bound by PDR on the mode
+       switch at 140 lanes with its statistics left free
+     - proved
+     - ``make formal``
+
+Synthesis, layout and equivalence
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+     - Make target
+   * - synthesis of the 140-lane top at the slow corner, 2.5 ns, built
+       for 98 % of the period
+     - present RTL. 2-sps: 3,665,869 cells, 435,975 registers, worst setup
+       slack +77.0 ps by the layout estimate (+27.0 ps against the 98 %
+       aim), on the LMS gradient scaling, and -141.7 ps unbuffered, where
+       the 20 worst paths are 13 in the LMS ring error, 4 in the
+       demapper's metrics, 2 in the phase tracker's normalization and 1 in
+       the LMS gradient. Low-CSPR: 4,974,463 cells, 642,209 registers,
+       +102.4 ps by the estimate (+52.4 ps against the aim), on the LMS
+       gradient scaling, and -164.7 ps unbuffered, 14 of the 20 worst
+       paths in the LMS gradient scaling, 4 in the LMS ring error, 1 in
+       the FFE's symbol products and 1 in the MSE average
+     - 400 MHz (aim +50 ps by the layout estimate)
+     - ``make synth``, ``make synth BUILD_VARIANT=lowcspr``
+   * - synthesis of the compensated 140-lane tops, the same settings
+     - With the tap bank's saturation flag registered per tap. 2-sps,
+       present RTL: 5,811,905 cells, 726,874 registers, +30.9 ps by the
+       layout estimate (-19.1 ps against the aim), on the LMS ring error
+       (from the ring registers to the radius), and -102.4 ps unbuffered,
+       14 of the 20 worst paths in the MSE block products and average, 5
+       in the LMS ring error and 1 in the LMS gradient. On the revision
+       before the phase tracker's integrator limit the same top gave
+       +48.0 ps, also on the ring error. Low-CSPR, present RTL:
+       7,139,719 cells, 933,112 registers, +51.0 ps (+1.0 ps against the
+       aim), on the LMS ring error, and -76.2 ps unbuffered, 11 of the 20
+       worst paths in the LMS error, 8 in the ring error and 1 in the MSE
+       average. The saturation flag and the compensator are among none of
+       them. The 2-sps top misses the aim (known issues), but meets the
+       period
+     - 400 MHz (aim +50 ps by the layout estimate)
+     - ``make synth BUILD_VARIANT=2sps_cdc``, ``lowcspr_cdc``
+   * - layout of the whole 14-lane top, slow (WC) and fast (BC) corners,
+       400 MHz
+     - 2-sps, present RTL, hold margin 40 ps: 506,761 cells from synthesis
+       (645,373 after layout without fill and tap cells), every net routed,
+       no routing violation, setup +40.9 ps and hold +102.0 ps at WC, setup
+       +763.1 ps and hold +24.4 ps at BC. Low-CSPR, present RTL, the same
+       margin: 634,850 cells (814,571), every net routed, no violation,
+       +15.0 ps and +105.5 ps at WC, +776.7 ps and +26.3 ps at BC
+     - every net routed, no routing violation, no negative slack
+     - ``make pnr``, with ``BUILD_VARIANT=lowcspr`` for the second build
+   * - layout of the whole compensated 14-lane tops, the same config and
+       SDC, with the hold margin of 40 ps
+     - 2-sps, present RTL: 855,740 cells from synthesis (1,099,117 after
+       layout without fill and tap cells), every net routed, no routing
+       violation, setup +33.2 ps and hold +74.9 ps at WC, setup +764.5 ps
+       and hold +9.7 ps at BC. Low-CSPR, present RTL: 988,216 cells from
+       synthesis (1,292,008 after layout without fill cells), every net
+       routed, no violation, +40.1 ps and +65.9 ps at WC, +752.5 ps and
+       +7.9 ps at BC
+     - every net routed, no routing violation, no negative slack
+     - ``make pnr BUILD_VARIANT=2sps_cdc``, ``lowcspr_cdc``
+   * - equivalence of the routed 14-lane netlist with its synthesized
+       netlist
+     - proved for all four builds on the present RTL, each on the layout
+       in the rows above: 2-sps 126,796 points (20 s), low-CSPR 168,234
+       (24 s), compensated 2-sps 227,724 (19 s) and compensated low-CSPR
+       269,148 (34 s)
+     - proved
+     - ``make equiv EQ_JOBS=layout`` with each ``BUILD_VARIANT``
+   * - equivalence of the synthesized 14-lane netlist with its RTL
+     - Unit by unit on a second synthesis of each build that keeps the
+       units as modules, with the top's glue proved with the units as
+       boxes. This proves the kept netlist, not the flat one that was laid
+       out. The flat job against the kept one had no answer on the 2-sps
+       build and on both compensated builds (known issues). 2-sps, on the revision before the mode hold: 17
+       of 21 unit modules and the glue proved. Compensated 2-sps, present
+       RTL: the glue, the compensator with its FFTs, 6 FFT stages, bank and
+       64 bin products, and 14 other units proved. Low-CSPR and compensated
+       low-CSPR, present RTL: the glue, the interpolator, decimator, and
+       the log, Hilbert FIR, field and NCO at 28 lanes (the field and, in
+       the low-CSPR build, the NCO in a second attempt with 6 GB), 9 other
+       units, and
+       in the compensated build the compensator's 74 modules, proved. No
+       unit that ran was left without a proof, but the LMS gradient, guard,
+       mode switch and rings (no answer in two attempts on the 2-sps build)
+       and a few units listed under known issues were not run. Low-CSPR
+       synthesis job of the whole top: no answer in two attempts
+     - proved
+     - ``make equiv-units`` with each ``BUILD_VARIANT``, ``make
+       equiv-synth BUILD_VARIANT=lowcspr``
+   * - the four LMS units without an answer, proved with open tools word by
+       word on the kept 2-sps netlist of the present RTL, both sides cut at
+       matched registers
+     - 11,318 of 14,725 outputs proved, none found different; the open
+       words are products, carry-save sums and the compares that take them
+       (mode switch 136 open, guard 160, rings 61, gradient 3,050)
+     - proved
+     - ``make equiv-open`` (not in ``make ci``)
+   * - a synthesized 14-lane netlist in simulation
+     - 2-sps: the equalizer suite's latency test passes. Low-CSPR: the
+       low-CSPR suite's latency test passes. Compensated 2-sps: the unit
+       bank and 80 km link test passes, 810 blocks at the compensator's
+       ports and 808 beats equal to the model. Compensated low-CSPR: the
+       same test passes, 818 blocks and 816 beats equal to the model.
+       Started from unknown state, each netlist leaves 16 reset cycles with
+       every control output known. All four netlists are of the present
+       RTL (the compensated tests took 653 s and 683 s of simulation)
+     - one top-level test, control outputs known after reset
+     - ``make gatesim`` with each ``BUILD_VARIANT``
