@@ -1,5 +1,7 @@
+from dataclasses import dataclass
+
 import numpy as np
-from scipy.signal import hilbert
+from scipy.signal import hilbert, lfilter
 
 FFE_TAPS = 25
 
@@ -227,3 +229,149 @@ def receive_upsampled(intensity, word, interpolator=None, decimator=None, floor=
     else:
         received["baseband"] = halfband_decimate(received["baseband"], decimator)
     return compensate(received, compensator)
+
+
+# VOLTERRA KERNEL
+V_MEMORY = 5
+MEAN_SHIFT = 6  # running means of the lag products over 2^6 blocks
+MEAN_LANES = (4, 7, 10, 13)  # lanes of the later sample of each pair in a block mean
+MEAN_LAG = 3  # blocks from the last block in a mean to the block that uses it
+CENTRE_TAP = FFE_TAPS // 2
+
+
+def kernel_pairs(memory=V_MEMORY):
+    """Offsets (a, b), a <= b, of the kernel terms from the centre sample, in
+    bank order: lag d = b - a from 0 up, then a from the earliest sample."""
+    half = memory // 2
+    return [(a, a + lag) for lag in range(memory) for a in range(-half, half + 1 - lag)]
+
+
+def sample_phase(count, word, start_phase=0):
+    """Angle in radians by which the receiver rotated each of ``count``
+    baseband samples at NCO word ``word`` (turns per sample times 2^32),
+    sample 0 at ``start_phase``. Also right for the low-CSPR receiver, whose
+    decimator keeps the even samples of its 4-sps grid."""
+    index = np.arange(count, dtype=np.int64)
+    turns = (int(start_phase) + index * (int(word) % (1 << 32))) % (1 << 32)
+    return 2 * np.pi * turns / 2 ** 32
+
+
+def ffe_window(x, first, count, delay, taps=FFE_TAPS):
+    """Rows x[2k + delay - t], t = 0..taps-1, for symbols k = first..first+count-1."""
+    symbols = np.arange(first, first + count)
+    return x[2 * symbols[:, None] + delay - np.arange(taps)[None, :]]
+
+
+def running_lag_means(x, memory=V_MEMORY, lanes=140, shift=MEAN_SHIFT, block_start=0,
+                      lag=MEAN_LAG, mean_lanes=MEAN_LANES):
+    """Running means of the lag products x[m - d] conj(x[m]), d = 0..memory-1,
+    in use by every block of ``lanes`` samples from ``block_start``.
+
+    Each block contributes the mean of its products at ``mean_lanes`` (m of
+    the later sample), and mu <- mu + 2^-shift (block mean - mu) after the
+    block, the first block loading mu with its own mean. Row u of the result
+    is the state after block u - lag, and zero for the first ``lag`` blocks.
+    """
+    x = np.asarray(x, dtype=complex)
+    count = (x.size - block_start) // lanes
+    later = block_start + np.arange(count)[:, None] * lanes + np.asarray(mean_lanes)[None, :]
+    sums = np.empty((count, memory), dtype=complex)
+    for offset in range(memory):
+        sums[:, offset] = np.mean(x[later - offset] * np.conj(x[later]), axis=1)
+    alpha = 2.0 ** -shift
+    state = lfilter([alpha], [1.0, alpha - 1.0], sums, axis=0, zi=(1 - alpha) * sums[:1])[0]
+    return np.concatenate([np.zeros((lag, memory), dtype=complex), state[:count - lag]])
+
+
+@dataclass
+class FloatKernel:
+    """Second-order Volterra kernel of a VOLTERRA build in floating point.
+
+    Symbol k of the float FFE (``ffe_window``) has its centre tap on sample
+    c = 2k + delay - 12 of the baseband x. Its kernel output is
+
+        v_k = R_c sum_i h_i (x[c + a_i] conj(x[c + b_i]) - mu_{b_i - a_i})
+
+    over the pairs of ``kernel_pairs(memory)``, with R_c = exp(j(phi_c + psi))
+    and phi_c the rotation that the receiver applied to sample c at NCO word
+    ``word`` (``sample_phase``). ``rotate`` False leaves R_c out, and
+    ``subtract`` False leaves the means out. The means are the running means
+    of ``running_lag_means`` in blocks of ``lanes`` samples from
+    ``block_start`` with ``mean_lag``, and a symbol uses the means of the
+    block that holds the newest sample of its window, 2k + delay. Symbols
+    whose window starts before ``block_start`` use the means of block 0.
+
+    ``train`` fits the 25 taps and the coefficients jointly by least squares
+    to the known symbols, ``output`` gives y_k + v_k for given taps and
+    coefficients, and ``best`` does both at every decision delay, like
+    ``targets.best_float_ffe``. ``terms`` gives the rows of centred,
+    rotated terms in bank order, and the coefficients are in the units of
+    the symbols per field unit squared (constellation units when the symbols
+    are in constellation units, as the kernel bank holds them).
+
+    ``psi`` and ``start_phase`` are in the float receiver's sense, which is
+    opposite to the NCO's: a bank's kernel phase of P units of 2^-32 turn is
+    psi = -2 pi P / 2^32, and a block phase of T units is start_phase = -T.
+    """
+
+    word: int = 0
+    memory: int = V_MEMORY
+    psi: float = 0.0
+    rotate: bool = True
+    subtract: bool = True
+    lanes: int = 140
+    mean_shift: int = MEAN_SHIFT
+    mean_lag: int = MEAN_LAG
+    block_start: int = 0
+    start_phase: int = 0
+
+    @property
+    def pairs(self):
+        return kernel_pairs(self.memory)
+
+    def terms(self, x, first, count, delay):
+        """Kernel terms of symbols first..first+count-1, one row per symbol."""
+        x = np.asarray(x, dtype=complex)
+        centre = 2 * np.arange(first, first + count) + delay - CENTRE_TAP
+        pairs = np.array(self.pairs)
+        early = x[centre[:, None] + pairs[None, :, 0]]
+        rows = early * np.conj(x[centre[:, None] + pairs[None, :, 1]])
+        if self.subtract:
+            means = running_lag_means(x, self.memory, self.lanes, self.mean_shift,
+                                      self.block_start, self.mean_lag)
+            block = (centre + CENTRE_TAP - self.block_start) // self.lanes
+            block = np.clip(block, 0, means.shape[0] - 1)
+            rows = rows - means[block][:, pairs[:, 1] - pairs[:, 0]]
+        if self.rotate:
+            phase = sample_phase(x.size, self.word, self.start_phase)[centre] + self.psi
+            rows = rows * np.exp(1j * phase)[:, None]
+        return rows
+
+    def train(self, x, symbols, delay, first, count):
+        """Least-squares taps and coefficients for symbols[first:first+count]."""
+        matrix = np.hstack([ffe_window(x, first, count, delay), self.terms(x, first, count, delay)])
+        solution, *_ = np.linalg.lstsq(matrix, symbols[first:first + count], rcond=None)
+        return solution[:FFE_TAPS], solution[FFE_TAPS:]
+
+    def output(self, x, first, count, delay, taps, coefficients):
+        """Soft symbols y_k + v_k; the FFE alone when ``coefficients`` is None."""
+        z = ffe_window(x, first, count, delay) @ taps
+        if coefficients is not None:
+            z = z + self.terms(x, first, count, delay) @ coefficients
+        return z
+
+    def best(self, x, symbols, first, count, delays=range(8, 18)):
+        """(snr, delay, taps, coefficients) of the best decision delay by SNR
+        after the best complex gain on the training symbols."""
+        best = None
+        reference = symbols[first:first + count]
+        for delay in delays:
+            taps, coefficients = self.train(x, symbols, delay, first, count)
+            z = self.output(x, first, count, delay, taps, coefficients)
+            gain = np.vdot(reference, z) / np.vdot(reference, reference)
+            error = z - gain * reference
+            signal = np.mean(np.abs(gain * reference) ** 2)
+            snr = 10 * np.log10(signal / np.mean(np.abs(error) ** 2))
+            if best is None or snr > best[0]:
+                best = (snr, delay, taps, coefficients)
+        return best
