@@ -43,22 +43,30 @@ module bqk_lms_block_power
   localparam logic [RUN_W-1:0] RUN_MAX = RUN_W'(2 ** BLOCK_POWER_W - 1) << RUN_SHIFT;
   localparam int unsigned WINDOW_FRAC = 6;
   localparam int unsigned WINDOW_SHIFT = POWER_FRAC + RUN_SHIFT - WINDOW_FRAC;
-  localparam int unsigned LEVEL_W = WINDOW_W + $clog2(ES_QAM64 + 1);  // bound times Es
+  localparam int unsigned ES_W = $clog2(ES_QAM64 + 1);
+  localparam int unsigned LEVEL_W = WINDOW_W + ES_W;  // bound times Es
 
   // SYMBOL POWER
+  logic [SYMBOLS-1:0][    SQUARE_W:0] square;
   logic [SYMBOLS-1:0][  SQUARE_W-1:0] square_r;
   logic [SYMBOLS-1:0][LMS_WORD_W-1:0] word_r;
 
+  for (genvar j = 0; j < SYMBOLS; j++) begin : g_square
+    bqk_lms_square #(
+        .IN_W (SOFT_W),
+        .OUT_W(SQUARE_W + 1),
+        .TERMS(1)
+    ) u_square (
+        .i_a  (i_z_i[j]),
+        .i_b  (i_z_q[j]),
+        .o_sum(square[j])
+    );
+  end
+
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < SYMBOLS; j++) begin
-      logic signed [SQUARE_W:0] wide_a;
-      logic signed [SQUARE_W:0] wide_b;
-      wide_a = (SQUARE_W + 1)'($signed(i_z_i[j]));
-      wide_b = (SQUARE_W + 1)'($signed(i_z_q[j]));
-      square_r[j] <= SQUARE_W'(wide_a * wide_a + wide_b * wide_b);
-      word_r[j] <= square_word(
-          wide_a * wide_a + wide_b * wide_b + (SQUARE_W + 1)'(2 ** (LMS_WORD_SHIFT - 1))
-      );
+      square_r[j] <= SQUARE_W'(square[j]);
+      word_r[j]   <= square_word(square[j] + (SQUARE_W + 1)'(2 ** (LMS_WORD_SHIFT - 1)));
     end
   end
 
@@ -67,7 +75,27 @@ module bqk_lms_block_power
   // i_zc for the ring scaling. The clip depends on the order of the block,
   // which is known only on i_zc, so both clips are carried.
   logic [  SUM_W-1:0]                     sum_r;
+  logic [SYMBOLS-1:0][1:0][QUARTIC_W-1:0] quartic;
   logic [SYMBOLS-1:0][1:0][QUARTIC_W-1:0] quartic_r;
+
+  for (genvar j = 0; j < SYMBOLS; j++) begin : g_symbol
+    for (genvar order = 0; order < 2; order++) begin : g_order
+      logic [LMS_CLIP_W-1:0] clipped;
+
+      assign clipped = (word_r[j] > LMS_WORD_W'(LMS_CLIP[order])) ? LMS_CLIP[order]
+          : LMS_CLIP_W'(word_r[j]);
+
+      bqk_lms_product #(
+          .A_W  (LMS_CLIP_W),
+          .B_W  (LMS_CLIP_W),
+          .OUT_W(QUARTIC_W)
+      ) u_quartic (
+          .i_a      (clipped),
+          .i_b      (clipped),
+          .o_product(quartic[j][order])
+      );
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     logic [SUM_W-1:0] sum;
@@ -76,24 +104,28 @@ module bqk_lms_block_power
       sum = sum + SUM_W'(square_r[j]);
     end
     sum_r <= sum;
-    for (int j = 0; j < SYMBOLS; j++) begin
-      for (int order = 0; order < 2; order++) begin
-        logic [LMS_CLIP_W-1:0] clipped;
-        clipped = (word_r[j] > LMS_WORD_W'(LMS_CLIP[order])) ? LMS_CLIP[order]
-            : LMS_CLIP_W'(word_r[j]);
-        quartic_r[j][order] <= QUARTIC_W'(clipped) * QUARTIC_W'(clipped);
-      end
-    end
+    quartic_r <= quartic;
   end
 
   // MEAN POWER AND FOURTH-POWER SUMS
-  logic [BLOCK_POWER_W-1:0] power_r;
-  logic [BLOCK_POWER_W-1:0] ring_power;
-  logic [1:0][QUARTIC_SUM_W-1:0] quartic_sum_r;
+  logic [    PRODUCT_W-1:0]                    sum_product;
+  logic [BLOCK_POWER_W-1:0]                    power_r;
+  logic [BLOCK_POWER_W-1:0]                    ring_power;
+  logic [              1:0][QUARTIC_SUM_W-1:0] quartic_sum_r;
+
+  bqk_lms_product #(
+      .A_W  (SUM_W),
+      .B_W  (FACTOR_W),
+      .OUT_W(PRODUCT_W)
+  ) u_power (
+      .i_a      (sum_r),
+      .i_b      (FACTOR_W'(MEAN_FACTOR)),
+      .o_product(sum_product)
+  );
 
   always_ff @(posedge i_clk) begin
     logic [PRODUCT_W-1:0] product;
-    product = PRODUCT_W'(sum_r) * PRODUCT_W'(MEAN_FACTOR) + PRODUCT_W'(2 ** (MEAN_SHIFT - 1));
+    product = sum_product + PRODUCT_W'(2 ** (MEAN_SHIFT - 1));
     power_r <= BLOCK_POWER_W'(product >> MEAN_SHIFT);
     for (int order = 0; order < 2; order++) begin
       logic [QUARTIC_SUM_W-1:0] quartic_sum;
@@ -120,7 +152,7 @@ module bqk_lms_block_power
     always_comb begin
       logic [PRODUCT_W-1:0] product;
       logic [BLOCK_POWER_W-1:0] power;
-      product = PRODUCT_W'(sum_r) * PRODUCT_W'(MEAN_FACTOR) + PRODUCT_W'(2 ** (MEAN_SHIFT - 1));
+      product = sum_product + PRODUCT_W'(2 ** (MEAN_SHIFT - 1));
       power   = BLOCK_POWER_W'(product >> MEAN_SHIFT);
       if (ring_loaded_r) begin
         ring_sum = ring_sum_r - (ring_sum_r >> RING_SHIFT) - RING_W'(ring_sum_r[RING_SHIFT-1])
@@ -150,16 +182,28 @@ module bqk_lms_block_power
   assign o_power_early = ring_power;
 
   // MEAN FOURTH POWERS
-  logic [BLOCK_POWER_W-1:0] power_d_r;
-  logic [1:0][LMS_FOURTH_W-1:0] fourth_r;
+  logic [BLOCK_POWER_W-1:0]                       power_d_r;
+  logic [              1:0][FOURTH_PRODUCT_W-1:0] fourth_product;
+  logic [              1:0][    LMS_FOURTH_W-1:0] fourth_r;
+
+  for (genvar order = 0; order < 2; order++) begin : g_fourth
+    bqk_lms_product #(
+        .A_W  (QUARTIC_SUM_W),
+        .B_W  (FACTOR_W),
+        .OUT_W(FOURTH_PRODUCT_W)
+    ) u_fourth (
+        .i_a      (quartic_sum_r[order]),
+        .i_b      (FACTOR_W'(MEAN_FACTOR)),
+        .o_product(fourth_product[order])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     power_d_r <= power_r;
     for (int order = 0; order < 2; order++) begin
-      logic [FOURTH_PRODUCT_W-1:0] fourth_product;
-      fourth_product = FOURTH_PRODUCT_W'(quartic_sum_r[order]) * FOURTH_PRODUCT_W'(MEAN_FACTOR)
-          + FOURTH_PRODUCT_W'(2 ** (MEAN_SHIFT - 1));
-      fourth_r[order] <= LMS_FOURTH_W'(fourth_product >> MEAN_SHIFT);
+      logic [FOURTH_PRODUCT_W-1:0] rounded;
+      rounded = fourth_product[order] + FOURTH_PRODUCT_W'(2 ** (MEAN_SHIFT - 1));
+      fourth_r[order] <= LMS_FOURTH_W'(rounded >> MEAN_SHIFT);
     end
   end
 
@@ -186,13 +230,34 @@ module bqk_lms_block_power
   end
 
   // POWER WINDOW
+  logic [   ES_W-1:0] es;
   logic [LEVEL_W-1:0] low_level;
   logic [LEVEL_W-1:0] high_level;
   logic               below;
   logic               above;
 
-  assign low_level = LEVEL_W'(i_low) * LEVEL_W'(i_qam64 ? ES_QAM64 : ES_QAM16);
-  assign high_level = LEVEL_W'(i_high) * LEVEL_W'(i_qam64 ? ES_QAM64 : ES_QAM16);
+  assign es = ES_W'(i_qam64 ? ES_QAM64 : ES_QAM16);
+
+  bqk_lms_product #(
+      .A_W  (WINDOW_W),
+      .B_W  (ES_W),
+      .OUT_W(LEVEL_W)
+  ) u_low_level (
+      .i_a      (i_low),
+      .i_b      (es),
+      .o_product(low_level)
+  );
+
+  bqk_lms_product #(
+      .A_W  (WINDOW_W),
+      .B_W  (ES_W),
+      .OUT_W(LEVEL_W)
+  ) u_high_level (
+      .i_a      (i_high),
+      .i_b      (es),
+      .o_product(high_level)
+  );
+
   assign below = run_r < (RUN_W'(low_level) << WINDOW_SHIFT);
   assign above = run_r > (RUN_W'(high_level) << WINDOW_SHIFT);
 

@@ -12,6 +12,7 @@ module bqk_lms_error
     input  logic [ ERRORS-1:0][      SOFT_W-1:0] i_zc_q,
     input  logic [PHASE_W-1:0]                   i_theta,
     input  logic                                 i_qam64,
+    input  logic                                 i_cm,       // 64-QAM block with S = 1
     input  logic [ ERRORS-1:0][LMS_RADIUS_W-1:0] i_radius,   // r, one cycle after i_zc
     input  logic                                 i_dd_mode,
     output logic [ ERRORS-1:0][      SOFT_W-1:0] o_e_i,      // two cycles after i_zc
@@ -26,6 +27,7 @@ module bqk_lms_error
   localparam int unsigned ROT_SHIFT = 5;  // 2^-12 down to 2^-7
   localparam int unsigned RD_SHIFT_16 = 9;  // 7 + Q for 16-QAM
   localparam int unsigned RD_SHIFT_64 = 11;  // 7 + Q for 64-QAM
+  localparam int unsigned RD_SHIFT_CM = 13;  // 7 + Q for the 64-QAM constant-modulus stage
 
   function automatic logic signed [SOFT_W-1:0] sat_soft(input logic signed [RD_PROD_W:0] value);
     if (value > (RD_PROD_W + 1)'(2 ** (SOFT_W - 1) - 1)) return SOFT_W'(2 ** (SOFT_W - 1) - 1);
@@ -134,13 +136,42 @@ module bqk_lms_error
     (* keep *) logic signed [TRIG_W-1:0] sine_r;
     (* keep *) logic dd_mode_r;
     (* keep *) logic qam64_r;
+    (* keep *) logic cm_r;
 
     always_ff @(posedge i_clk) begin
       cosine_r  <= cosine;
       sine_r    <= sine;
       dd_mode_r <= i_dd_mode;
       qam64_r   <= i_qam64;
+      cm_r      <= i_cm;
     end
+
+    logic [RD_PROD_W-1:0] radial_product_i;
+    logic [RD_PROD_W-1:0] radial_product_q;
+
+    bqk_lms_product #(
+        .A_W     (SOFT_W),
+        .B_W     (RADIUS_W),
+        .OUT_W   (RD_PROD_W),
+        .A_SIGNED(1'b1),
+        .B_SIGNED(1'b1)
+    ) u_radial_i (
+        .i_a      (radial_a_r[i]),
+        .i_b      (i_radius[i]),
+        .o_product(radial_product_i)
+    );
+
+    bqk_lms_product #(
+        .A_W     (SOFT_W),
+        .B_W     (RADIUS_W),
+        .OUT_W   (RD_PROD_W),
+        .A_SIGNED(1'b1),
+        .B_SIGNED(1'b1)
+    ) u_radial_q (
+        .i_a      (radial_b_r[i]),
+        .i_b      (i_radius[i]),
+        .o_product(radial_product_q)
+    );
 
     always_ff @(posedge i_clk) begin
       logic signed [ROT_W+1:0] rotated_i;
@@ -156,9 +187,9 @@ module bqk_lms_error
       rotated_q = (ROT_W + 2)'(scale(dec_i_r[i], sine_r)) + (ROT_W + 2)'(scale(dec_q_r[i], cosine_r)
           ) + (ROT_W + 2)'(16) - ((ROT_W + 2)'($signed(radial_b_r[i])) <<< ROT_SHIFT);
 
-      product_i = $signed(radial_a_r[i]) * $signed(i_radius[i]);
-      product_q = $signed(radial_b_r[i]) * $signed(i_radius[i]);
-      shift = qam64_r ? 5'(RD_SHIFT_64) : 5'(RD_SHIFT_16);
+      product_i = $signed(radial_product_i);
+      product_q = $signed(radial_product_q);
+      shift = cm_r ? 5'(RD_SHIFT_CM) : qam64_r ? 5'(RD_SHIFT_64) : 5'(RD_SHIFT_16);
       radial_i = ((RD_PROD_W + 1)'(product_i) + ((RD_PROD_W + 1)'(1) <<< (shift - 1))) >>> shift;
       radial_q = ((RD_PROD_W + 1)'(product_q) + ((RD_PROD_W + 1)'(1) <<< (shift - 1))) >>> shift;
 

@@ -16,12 +16,14 @@ module bqk_lms_gradient
     input logic i_dd_mode,
     input logic i_qam64,
     input logic i_k_bin,
+    input logic i_cm,  // 64-QAM block with S = 1
     input logic i_bank,
     input logic [3:0] i_offset,  // 2m + p
     input logic [err_symbols(LANES)-1:0][SOFT_W-1:0] i_e_i,  // one cycle after i_valid
     input logic [err_symbols(LANES)-1:0][SOFT_W-1:0] i_e_q,
     input logic [LMS_FACTOR_W-1:0] i_gain_dd,
     input logic [1:0][1:0][LMS_FACTOR_W-1:0] i_gain_rd,  // by order, then K bin
+    input logic [1:0][LMS_FACTOR_W-1:0] i_gain_cm,  // by K bin
     input logic [5:0] i_lead,
     input logic [4:0] i_step_k,
     input logic i_freeze,
@@ -52,6 +54,7 @@ module bqk_lms_gradient
   localparam logic [4:0] STEP_RESET = 5'd10;
   localparam int unsigned RD_STEP_K_MIN = 9;
   localparam int unsigned RD_STEP_K_ADD = span_shift(LMS_STEP_SPAN, LANES);
+  localparam int unsigned CM_STEP_LESS = 2;
 
   function automatic logic [TAP_ACC_W-1:0] sat_acc(input logic signed [SUM_W-1:0] value);
     if (value > SUM_W'(2 ** (TAP_ACC_W - 1) - 1)) return TAP_ACC_W'(2 ** (TAP_ACC_W - 1) - 1);
@@ -125,6 +128,7 @@ module bqk_lms_gradient
   logic                                         win_dd_r;
   logic                                         win_qam64_r;
   logic                                         win_bin_r;
+  logic                                         win_cm_r;
   logic                                         win_bank_r;
 
   always_ff @(posedge i_clk) begin
@@ -141,6 +145,7 @@ module bqk_lms_gradient
     win_dd_r    <= i_dd_mode;
     win_qam64_r <= i_qam64;
     win_bin_r   <= i_k_bin;
+    win_cm_r    <= i_cm;
     win_bank_r  <= i_bank;
   end
 
@@ -152,26 +157,36 @@ module bqk_lms_gradient
   logic                                           prod_dd_r;
   logic                                           prod_qam64_r;
   logic                                           prod_bin_r;
+  logic                                           prod_cm_r;
   logic                                           prod_bank_r;
 
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < ERRORS; i++) begin
-      for (int t = 0; t < FFE_TAPS; t++) begin
-        logic signed [PRODUCT_W-1:0] err_i;
-        logic signed [PRODUCT_W-1:0] err_q;
-        logic signed [PRODUCT_W-1:0] smp_i;
-        logic signed [PRODUCT_W-1:0] smp_q;
-        err_i = PRODUCT_W'($signed(i_e_i[i]));
-        err_q = PRODUCT_W'($signed(i_e_q[i]));
-        smp_i = PRODUCT_W'($signed(win_i_r[i][t]));
-        smp_q = PRODUCT_W'($signed(win_q_r[i][t]));
-        prod_i_r[i][t] <= err_i * smp_i + err_q * smp_q;
-        prod_q_r[i][t] <= err_q * smp_i - err_i * smp_q;
-      end
+  logic [ERRORS-1:0][FFE_TAPS-1:0][PRODUCT_W-1:0] prod_i;
+  logic [ERRORS-1:0][FFE_TAPS-1:0][PRODUCT_W-1:0] prod_q;
+
+  for (genvar i = 0; i < ERRORS; i++) begin : g_error
+    for (genvar t = 0; t < FFE_TAPS; t++) begin : g_tap
+      bqk_lms_complex_product #(
+          .A_W  (SOFT_W),
+          .B_W  (FIELD_W),
+          .OUT_W(PRODUCT_W)
+      ) u_product (
+          .i_a_i (i_e_i[i]),
+          .i_a_q (i_e_q[i]),
+          .i_b_i (win_i_r[i][t]),
+          .i_b_q (win_q_r[i][t]),
+          .o_real(prod_i[i][t]),
+          .o_imag(prod_q[i][t])
+      );
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prod_i_r <= prod_i;
+    prod_q_r <= prod_q;
     prod_dd_r    <= win_dd_r;
     prod_qam64_r <= win_qam64_r;
     prod_bin_r   <= win_bin_r;
+    prod_cm_r    <= win_cm_r;
     prod_bank_r  <= win_bank_r;
   end
 
@@ -182,6 +197,7 @@ module bqk_lms_gradient
   logic                            grad_apply_r;
   logic                            grad_bank_r;
   logic                            grad_dd_r;
+  logic                            grad_cm_r;
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < FFE_TAPS; t++) begin
@@ -198,6 +214,7 @@ module bqk_lms_gradient
     end
     grad_bank_r <= prod_bank_r;
     grad_dd_r   <= prod_dd_r;
+    grad_cm_r   <= prod_cm_r;
   end
 
   // NORMALIZATION
@@ -217,7 +234,9 @@ module bqk_lms_gradient
   // multiplexer out of the multiply. The power unit is one stage shorter to
   // match, so the gain and L still come from the same P.
   always_ff @(posedge i_clk) begin
-    if (!prod_dd_r) begin
+    if (!prod_dd_r && prod_cm_r) begin
+      gain_r <= i_gain_cm[prod_bin_r];
+    end else if (!prod_dd_r) begin
       gain_r <= i_gain_rd[prod_qam64_r][prod_bin_r];
     end else begin
       gain_r <= i_gain_dd;
@@ -244,15 +263,44 @@ module bqk_lms_gradient
     end
   end
 
-  // RD blocks take at most the step of RD_STEP_K_MIN, less below 140 lanes
+  // RD blocks take at most the step of RD_STEP_K_MIN, less below 140 lanes,
+  // and constant-modulus blocks four times the RD step
   assign step_k = grad_dd_r ? step_k_r
-      : ((step_k_r < 5'(RD_STEP_K_MIN)) ? 5'(RD_STEP_K_MIN) : step_k_r) + 5'(RD_STEP_K_ADD);
+      : ((step_k_r < 5'(RD_STEP_K_MIN)) ? 5'(RD_STEP_K_MIN) : step_k_r) + 5'(RD_STEP_K_ADD)
+      - (grad_cm_r ? 5'(CM_STEP_LESS) : 5'd0);
+
+  logic [FFE_TAPS-1:0][SCALED_W-1:0] scaled_i;
+  logic [FFE_TAPS-1:0][SCALED_W-1:0] scaled_q;
+
+  for (genvar t = 0; t < FFE_TAPS; t++) begin : g_scale
+    bqk_lms_product #(
+        .A_W     (GRAD_W),
+        .B_W     (FACTOR_W + 1),
+        .OUT_W   (SCALED_W),
+        .A_SIGNED(1'b1),
+        .B_SIGNED(1'b1)
+    ) u_scaled_i (
+        .i_a      (grad_i_r[t]),
+        .i_b      ({1'b0, gain_r}),
+        .o_product(scaled_i[t])
+    );
+
+    bqk_lms_product #(
+        .A_W     (GRAD_W),
+        .B_W     (FACTOR_W + 1),
+        .OUT_W   (SCALED_W),
+        .A_SIGNED(1'b1),
+        .B_SIGNED(1'b1)
+    ) u_scaled_q (
+        .i_a      (grad_q_r[t]),
+        .i_b      ({1'b0, gain_r}),
+        .o_product(scaled_q[t])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
-    for (int t = 0; t < FFE_TAPS; t++) begin
-      scaled_i_r[t] <= $signed(grad_i_r[t]) * $signed({1'b0, gain_r});
-      scaled_q_r[t] <= $signed(grad_q_r[t]) * $signed({1'b0, gain_r});
-    end
+    scaled_i_r    <= scaled_i;
+    scaled_q_r    <= scaled_q;
     shift_r       <= lead_r + 6'(step_k) - 6'(STEP_OFFSET);
     scaled_bank_r <= grad_bank_r;
   end
@@ -357,7 +405,7 @@ module bqk_lms_gradient
 
   a_rd_step_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !grad_dd_r |-> step_k >= 5'(RD_STEP_K_MIN + RD_STEP_K_ADD)
+      !grad_dd_r && !grad_cm_r |-> step_k >= 5'(RD_STEP_K_MIN + RD_STEP_K_ADD)
       && step_k <= 5'(STEP_K_MAX + RD_STEP_K_ADD));
 
   a_update_known :

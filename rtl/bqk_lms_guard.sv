@@ -13,7 +13,6 @@ module bqk_lms_guard
     output logic                           o_early      // centre past -THRESH, s = -1
 );
 
-  localparam int unsigned CENTRE = FFE_TAPS / 2;
   localparam int unsigned GROUPS = 5;
   localparam int unsigned GROUP_TAPS = FFE_TAPS / GROUPS;
   localparam int unsigned ENERGY_W = 2 * TAP_W + 1;
@@ -24,37 +23,49 @@ module bqk_lms_guard
   localparam int unsigned THRESH_HALF = 4;
 
   // TAP ENERGY
+  logic [FFE_TAPS-1:0][ENERGY_W-1:0] energy;
   logic [FFE_TAPS-1:0][ENERGY_W-1:0] energy_r;
 
+  for (genvar t = 0; t < FFE_TAPS; t++) begin : g_energy
+    bqk_lms_square #(
+        .IN_W (TAP_W),
+        .OUT_W(ENERGY_W),
+        .TERMS(1)
+    ) u_energy (
+        .i_a  (i_tap_i[t]),
+        .i_b  (i_tap_q[t]),
+        .o_sum(energy[t])
+    );
+  end
+
   always_ff @(posedge i_clk) begin
-    for (int t = 0; t < FFE_TAPS; t++) begin
-      logic signed [ENERGY_W-1:0] wide_i;
-      logic signed [ENERGY_W-1:0] wide_q;
-      wide_i = ENERGY_W'($signed(i_tap_i[t]));
-      wide_q = ENERGY_W'($signed(i_tap_q[t]));
-      energy_r[t] <= wide_i * wide_i + wide_q * wide_q;
-    end
+    energy_r <= energy;
   end
 
   // GROUP SUMS
+  logic [GROUPS-1:0][MOMENT_W-1:0] group_moment;
   logic [GROUPS-1:0][ TOTAL_W-1:0] group_total_r;
   logic [GROUPS-1:0][MOMENT_W-1:0] group_moment_r;
+
+  bqk_lms_guard_moment #(
+      .ENERGY_W(ENERGY_W),
+      .MOMENT_W(MOMENT_W),
+      .GROUPS  (GROUPS)
+  ) u_moment (
+      .i_energy(energy_r),
+      .o_moment(group_moment)
+  );
 
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < GROUPS; g++) begin
       logic [TOTAL_W-1:0] total;
-      logic signed [MOMENT_W-1:0] moment;
-      total  = '0;
-      moment = '0;
+      total = '0;
       for (int n = 0; n < GROUP_TAPS; n++) begin
-        int t;
-        t = g * GROUP_TAPS + n;
-        total = total + TOTAL_W'(energy_r[t]);
-        moment = moment + (t - int'(CENTRE)) * $signed(MOMENT_W'(energy_r[t]));
+        total = total + TOTAL_W'(energy_r[g*GROUP_TAPS+n]);
       end
-      group_total_r[g]  <= total;
-      group_moment_r[g] <= moment;
+      group_total_r[g] <= total;
     end
+    group_moment_r <= group_moment;
   end
 
   // TOTALS
@@ -78,13 +89,35 @@ module bqk_lms_guard
   // The bound W THRESH is kept as two partial products, one per half of
   // THRESH, and the compare adds them, because the whole product missed the
   // clock at 140 lanes.
+  logic [SCALE_W-2:0] bound_low;
+  logic [SCALE_W-2:0] bound_high;
   logic [SCALE_W-2:0] bound_low_r;  // W THRESH[3:0]
   logic [SCALE_W-2:0] bound_high_r;  // W THRESH[7:4]
   logic [SCALE_W-1:0] scaled_moment_r;
 
+  bqk_lms_product #(
+      .A_W  (TOTAL_W),
+      .B_W  (THRESH_HALF),
+      .OUT_W(SCALE_W - 1)
+  ) u_bound_low (
+      .i_a      (total_r),
+      .i_b      (i_thresh[THRESH_HALF-1:0]),
+      .o_product(bound_low)
+  );
+
+  bqk_lms_product #(
+      .A_W  (TOTAL_W),
+      .B_W  (8 - THRESH_HALF),
+      .OUT_W(SCALE_W - 1)
+  ) u_bound_high (
+      .i_a      (total_r),
+      .i_b      (i_thresh[7:THRESH_HALF]),
+      .o_product(bound_high)
+  );
+
   always_ff @(posedge i_clk) begin
-    bound_low_r     <= (SCALE_W - 1)'(total_r) * (SCALE_W - 1)'(i_thresh[THRESH_HALF-1:0]);
-    bound_high_r    <= (SCALE_W - 1)'(total_r) * (SCALE_W - 1)'(i_thresh[7:THRESH_HALF]);
+    bound_low_r     <= bound_low;
+    bound_high_r    <= bound_high;
     scaled_moment_r <= SCALE_W'($signed(moment_r)) <<< 6;
   end
 

@@ -1,4 +1,4 @@
-// RD/DD mode switch of the LMS engine with its settings and output statistics.
+// RD/DD mode switch and 64-QAM RD stage of the LMS engine with its settings and statistics.
 module bqk_lms_mode
   import bqk_pkg::*;
   import bqk_lms_pkg::*;
@@ -25,6 +25,8 @@ module bqk_lms_mode
     output logic                                      o_dd_mode,
     output logic                                      o_mode_change,
     output logic                                      o_mode_hold,
+    output logic                                      o_cm_stage,
+    output logic                                      o_block_cm,     // 64-QAM block with S = 1
     output logic     [      LMS_Z2_W-1:0]             o_z2_mean,
     output logic     [      LMS_Z4_W-1:0]             o_z4_mean
 );
@@ -36,8 +38,11 @@ module bqk_lms_mode
   localparam logic [WINDOW_W-1:0] HIGH_RESET = 8'h80;
   localparam logic [K_THRESH_W-1:0] K16_ENTER_RESET = 10'h188;
   localparam logic [K_THRESH_W-1:0] K16_EXIT_RESET = 10'h192;
-  localparam logic [K_THRESH_W-1:0] K64_ENTER_RESET = 10'h176;
+  localparam logic [K_THRESH_W-1:0] K64_ENTER_RESET = 10'h16b;
   localparam logic [K_THRESH_W-1:0] K64_EXIT_RESET = 10'h17a;
+  localparam logic [K_THRESH_W-1:0] CM64_STAGE_RESET = 10'h16c;
+  localparam logic [MSE_W-1:0] ENTER64_RESET = 16'h1456;
+  localparam logic [MSE_W-1:0] EXIT64_RESET = 16'h2000;
 
   // MODE HOLD LENGTHS
   // One short span of the block's order
@@ -57,6 +62,9 @@ module bqk_lms_mode
     logic [K_THRESH_W-1:0] k16_exit;
     logic [K_THRESH_W-1:0] k64_enter;
     logic [K_THRESH_W-1:0] k64_exit;
+    logic [K_THRESH_W-1:0] cm64_stage;
+    logic [MSE_W-1:0]      mse64_enter;
+    logic [MSE_W-1:0]      mse64_exit;
     logic                  qam64;
   } mode_cfg_t;
 
@@ -70,6 +78,9 @@ module bqk_lms_mode
       k16_exit: K16_EXIT_RESET,
       k64_enter: K64_ENTER_RESET,
       k64_exit: K64_EXIT_RESET,
+      cm64_stage: CM64_STAGE_RESET,
+      mse64_enter: ENTER64_RESET,
+      mse64_exit: EXIT64_RESET,
       qam64: 1'b0
   };
 
@@ -90,6 +101,9 @@ module bqk_lms_mode
           k16_exit: i_cfg.k16_exit,
           k64_enter: i_cfg.k64_enter,
           k64_exit: i_cfg.k64_exit,
+          cm64_stage: i_cfg.cm64_stage,
+          mse64_enter: i_cfg.mse64_enter,
+          mse64_exit: i_cfg.mse64_exit,
           qam64: i_qam64
       };
 
@@ -135,6 +149,9 @@ module bqk_lms_mode
   logic k_below;
   logic k_short_above;
   logic k_above;
+  logic stage_below;
+  logic stage_above;
+  logic means_qam64;
 
   assign restart = i_apply && (pending.qam64 != cfg_r.qam64);
 
@@ -151,10 +168,14 @@ module bqk_lms_mode
       .i_qam64        (cfg.qam64),
       .i_k_enter      (cfg.qam64 ? cfg.k64_enter : cfg.k16_enter),
       .i_k_exit       (cfg.qam64 ? cfg.k64_exit : cfg.k16_exit),
+      .i_k_stage      (cfg.cm64_stage),
       .o_k_below      (k_below),
       .o_k_short_above(k_short_above),
       .o_k_above      (k_above),
       .o_k_bin        (o_k_bin),
+      .o_stage_below  (stage_below),
+      .o_stage_above  (stage_above),
+      .o_means_qam64  (means_qam64),
       .o_z2_mean      (o_z2_mean),
       .o_z4_mean      (o_z4_mean)
   );
@@ -167,11 +188,15 @@ module bqk_lms_mode
   logic              automatic_mode;
   logic              returning;
   logic              held;
+  logic              cm_r;  // S, 1 in the constant-modulus stage
+  logic              block_cm;
 
   assign automatic_mode = !(cfg.force_mode inside {FORCE_RD, FORCE_DD});
   assign returning = i_apply && (cfg_r.force_mode inside {FORCE_RD, FORCE_DD})
       && !(pending.force_mode inside {FORCE_RD, FORCE_DD});
   assign held = (hold_r != '0) || returning;
+  assign block_cm = cm_r && cfg.qam64;
+  assign o_block_cm = block_cm;
 
   // AUTOMATIC CHANGES
   // A power below the window is checked ahead of the MSE and K, so a change
@@ -180,9 +205,13 @@ module bqk_lms_mode
   logic change_by_mse_k;
   logic enter_by_mse_k;
   logic leave_by_mse_k;
+  logic [MSE_W-1:0] mse_enter;
+  logic [MSE_W-1:0] mse_exit;
 
-  assign enter_by_mse_k = (i_mse < cfg.mse_enter) && power_inside && k_below;
-  assign leave_by_mse_k = (i_mse > cfg.mse_exit) || (k_above && k_short_above);
+  assign mse_enter = cfg.qam64 ? cfg.mse64_enter : cfg.mse_enter;
+  assign mse_exit = cfg.qam64 ? cfg.mse64_exit : cfg.mse_exit;
+  assign enter_by_mse_k = (i_mse < mse_enter) && power_inside && k_below && !block_cm;
+  assign leave_by_mse_k = (i_mse > mse_exit) || (k_above && k_short_above);
   assign change_by_power = i_valid && automatic_mode && dd_r && power_below;
   assign change_by_mse_k = i_valid && automatic_mode && !held
       && (dd_r ? (!power_below && leave_by_mse_k) : enter_by_mse_k);
@@ -213,6 +242,52 @@ module bqk_lms_mode
   assign o_dd_mode     = dd_r;
   assign o_mode_change = mode_change_r;
 
+  // 64-QAM RD STAGE
+  // An order change, a return to automatic and every DD to RD change restart
+  // the constant-modulus stage. A 64-QAM block that stays in RD mode outside
+  // a hold moves S by the short-span K, once the tested means are of 64-QAM.
+  logic stage_restart;
+  logic stage_by_k;
+  logic stage_change;
+  logic cm_nxt;
+  logic cm_stage_r;
+
+  assign stage_restart = restart || returning;
+  assign stage_by_k = i_valid && !dd_r && !dd_nxt && cfg.qam64 && means_qam64 && !held
+      && (cm_r ? stage_below : stage_above);
+  assign stage_change = stage_by_k && !stage_restart;
+
+  always_comb begin
+    if (stage_restart || (i_valid && dd_r && !dd_nxt)) begin
+      cm_nxt = 1'b1;
+    end else if (stage_by_k) begin
+      cm_nxt = !cm_r;
+    end else begin
+      cm_nxt = cm_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      cm_r <= 1'b1;
+    end else begin
+      cm_r <= cm_nxt;
+    end
+  end
+
+  // The mode after a soft reset is RD, and the order is kept
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cm_stage_r <= 1'b0;
+    end else if (i_soft_rst) begin
+      cm_stage_r <= cfg.qam64;
+    end else begin
+      cm_stage_r <= cm_nxt && cfg.qam64 && !(i_valid ? dd_nxt : dd_r);
+    end
+  end
+
+  assign o_cm_stage = cm_stage_r;
+
   // MODE HOLD
   // The flag is formed from the counter before the load, so that only the
   // load decision follows the K compares.
@@ -220,7 +295,7 @@ module bqk_lms_mode
   logic              hold_stays;
   logic [HOLD_W-1:0] hold_length;
 
-  assign hold_load   = returning || change_by_power || change_by_mse_k;
+  assign hold_load   = returning || change_by_power || change_by_mse_k || stage_change;
   assign hold_length = cfg.qam64 ? HOLD_64 : HOLD_16;
   assign hold_stays  = (hold_r > HOLD_W'(1)) || ((hold_r == HOLD_W'(1)) && !i_valid);
 
@@ -306,6 +381,22 @@ module bqk_lms_mode
 
   a_mode_change_on_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_change |-> $past(i_valid));
+
+  a_stage_change_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      stage_change |-> !held && i_valid && !dd_r && cfg.qam64);
+
+  a_stage_change_loads_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      stage_change |=> hold_r == HOLD_64);
+
+  a_no_dd_from_cm_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      i_valid && !dd_r && automatic_mode && block_cm |=> !dd_r);
+
+  a_cm_stage_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
+      stage_restart || (i_valid && dd_r && !dd_nxt) |=> cm_r);
 `endif
 
 endmodule

@@ -15,10 +15,14 @@ module bqk_lms_moments
     input  logic                     i_qam64,          // order of that block
     input  logic [   K_THRESH_W-1:0] i_k_enter,        // its thresholds, unsigned 2.8
     input  logic [   K_THRESH_W-1:0] i_k_exit,
+    input  logic [   K_THRESH_W-1:0] i_k_stage,        // 64-QAM stage threshold
     output logic                     o_k_below,        // short-span K below the entry threshold
     output logic                     o_k_short_above,  // short-span K above the entry threshold
     output logic                     o_k_above,        // long-span K above the exit threshold
     output logic                     o_k_bin,          // long-span K bin of the block's order
+    output logic                     o_stage_below,    // short-span K below the stage threshold
+    output logic                     o_stage_above,    // short-span K above the stage threshold
+    output logic                     o_means_qam64,    // the tested means are of 64-QAM
     output logic [     LMS_Z2_W-1:0] o_z2_mean,
     output logic [     LMS_Z4_W-1:0] o_z4_mean
 );
@@ -148,6 +152,7 @@ module bqk_lms_moments
   // REDUCED MEANS
   typedef struct packed {
     logic loaded;
+    logic qam64;
     logic short_filled;
     logic long_filled;
   } span_state_t;
@@ -173,15 +178,37 @@ module bqk_lms_moments
   end
 
   // SQUARES
+  logic        [         Y_W-1:0] long_y;
+  logic        [         Y_W-1:0] short_y;
   logic        [         Y_W-1:0] long_y_r;
   logic        [         Y_W-1:0] short_y_r;
   logic        [LMS_FOURTH_W-1:0] long_x4_d_r;
   logic        [LMS_FOURTH_W-1:0] short_x4_d_r;
   span_state_t                    test_state_r;
 
+  bqk_lms_product #(
+      .A_W  (X2_W),
+      .B_W  (X2_W),
+      .OUT_W(Y_W)
+  ) u_long_square (
+      .i_a      (long_x2_r),
+      .i_b      (long_x2_r),
+      .o_product(long_y)
+  );
+
+  bqk_lms_product #(
+      .A_W  (X2_W),
+      .B_W  (X2_W),
+      .OUT_W(Y_W)
+  ) u_short_square (
+      .i_a      (short_x2_r),
+      .i_b      (short_x2_r),
+      .o_product(short_y)
+  );
+
   always_ff @(posedge i_clk) begin
-    long_y_r     <= Y_W'(long_x2_r) * Y_W'(long_x2_r);
-    short_y_r    <= Y_W'(short_x2_r) * Y_W'(short_x2_r);
+    long_y_r     <= long_y;
+    short_y_r    <= short_y;
     long_x4_d_r  <= long_x4_r;
     short_x4_d_r <= short_x4_r;
   end
@@ -191,7 +218,7 @@ module bqk_lms_moments
       reduced_state_r <= '0;
       test_state_r    <= '0;
     end else begin
-      reduced_state_r <= '{loaded: loaded_r, short_filled: short_filled, long_filled: long_filled};
+      reduced_state_r <= '{loaded_r, order_r, short_filled, long_filled};
       test_state_r    <= reduced_state_r;
     end
   end
@@ -200,20 +227,65 @@ module bqk_lms_moments
   // Each test is one product with the threshold of the block on i_zc and one
   // compare, so the tagged block's own thresholds are used. Both short-span
   // tests share the product.
-  logic [TEST_W-1:0] long_scaled;
-  logic [TEST_W-1:0] short_scaled;
-  logic [TEST_W-1:0] short_level;
+  logic [    TEST_W-1:0] long_scaled;
+  logic [    TEST_W-1:0] short_scaled;
+  logic [    TEST_W-1:0] short_level;
+  logic [    TEST_W-1:0] exit_level;
+  logic [K_THRESH_W-1:0] bin;
+  logic [    TEST_W-1:0] bin_level;
+  logic [    TEST_W-1:0] stage_level;
 
   assign long_scaled = TEST_W'(long_x4_d_r) << K_SCALE;
   assign short_scaled = TEST_W'(short_x4_d_r) << K_SCALE;
-  assign short_level = TEST_W'(short_y_r) * TEST_W'(i_k_enter);
+  assign bin = i_qam64 ? BIN64 : BIN16;
+
+  bqk_lms_product #(
+      .A_W  (Y_W),
+      .B_W  (K_THRESH_W),
+      .OUT_W(TEST_W)
+  ) u_short_level (
+      .i_a      (short_y_r),
+      .i_b      (i_k_enter),
+      .o_product(short_level)
+  );
+
+  bqk_lms_product #(
+      .A_W  (Y_W),
+      .B_W  (K_THRESH_W),
+      .OUT_W(TEST_W)
+  ) u_exit_level (
+      .i_a      (long_y_r),
+      .i_b      (i_k_exit),
+      .o_product(exit_level)
+  );
+
+  bqk_lms_product #(
+      .A_W  (Y_W),
+      .B_W  (K_THRESH_W),
+      .OUT_W(TEST_W)
+  ) u_bin_level (
+      .i_a      (long_y_r),
+      .i_b      (bin),
+      .o_product(bin_level)
+  );
+
+  bqk_lms_product #(
+      .A_W  (Y_W),
+      .B_W  (K_THRESH_W),
+      .OUT_W(TEST_W)
+  ) u_stage_level (
+      .i_a      (short_y_r),
+      .i_b      (i_k_stage),
+      .o_product(stage_level)
+  );
 
   assign o_k_below = test_state_r.short_filled && (short_scaled < short_level);
   assign o_k_short_above = test_state_r.short_filled && (short_scaled > short_level);
-  assign o_k_above = test_state_r.long_filled
-      && (long_scaled > TEST_W'(long_y_r) * TEST_W'(i_k_exit));
-  assign o_k_bin = test_state_r.loaded
-      && (long_scaled >= TEST_W'(long_y_r) * TEST_W'(i_qam64 ? BIN64 : BIN16));
+  assign o_k_above = test_state_r.long_filled && (long_scaled > exit_level);
+  assign o_k_bin = test_state_r.loaded && (long_scaled >= bin_level);
+  assign o_stage_below = test_state_r.short_filled && (short_scaled < stage_level);
+  assign o_stage_above = test_state_r.short_filled && (short_scaled > stage_level);
+  assign o_means_qam64 = test_state_r.loaded && test_state_r.qam64;
 
   // MONITORS
   assign o_z2_mean = LMS_Z2_W'(long2_mean);

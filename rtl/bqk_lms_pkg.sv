@@ -29,6 +29,7 @@ package bqk_lms_pkg;
   };
   localparam int unsigned LMS_MIDS_16 = 2;  // midpoints of 16-QAM, the rest unused
   localparam int unsigned LMS_FLOOR_C = 3277;  // ring floor 0.8 of the block power
+  localparam logic [LMS_RING_C_W-1:0] LMS_CM_RING_C = 14'd5656;  // 64-QAM E|s|^4/Es of 58
 
   // NORMALIZATION
   localparam int unsigned LMS_FACTOR_W = 14;  // F, unsigned

@@ -13,6 +13,7 @@ module bqk_lms_power
     input logic [LANES-1:0][FIELD_W-1:0] i_x_q,
     output logic [LMS_FACTOR_W-1:0] o_gain_dd,  // F for each mode, order and K bin
     output logic [1:0][1:0][LMS_FACTOR_W-1:0] o_gain_rd,  // indexed by order, then bin
+    output logic [1:0][LMS_FACTOR_W-1:0] o_gain_cm,  // 64-QAM constant-modulus stage, by bin
     output logic [5:0] o_lead  // L, leading one of P_n
 );
 
@@ -21,7 +22,8 @@ module bqk_lms_power
   localparam int unsigned POWER_W = 27;
   localparam int unsigned AVG_SHIFT = 5;
   localparam logic [POWER_W-1:0] POWER_MIN = POWER_W'(1) << 15;
-  localparam int unsigned NORM_W = POWER_W + $clog2(ERRORS + 1);
+  localparam int unsigned ERRORS_W = $clog2(ERRORS + 1);
+  localparam int unsigned NORM_W = POWER_W + ERRORS_W;
   localparam int unsigned MANT_BITS = LMS_RECIP_BITS;
   localparam int unsigned RECIP_W = LMS_RECIP_W;
   localparam int unsigned FACTOR_W = LMS_FACTOR_W;
@@ -31,23 +33,35 @@ module bqk_lms_power
     {12'd2731, 12'd1560},  // 64-QAM, K bin 1 and 0
     {12'd2867, 12'd1638}  // 16-QAM
   };
+  localparam logic [1:0][MODE_W-1:0] MODE_CM = {12'd1560, 12'd780};  // K bin 1 and 0
   localparam int unsigned POWER_LANES[4] = '{0, 3, 7, 10};
 
   // LANE POWER
-  logic [SAMPLE_W-1:0] sample_power_r;
-  logic                sample_valid_r;
+  logic [         3:0][FIELD_W-1:0] sample_i;
+  logic [         3:0][FIELD_W-1:0] sample_q;
+  logic [SAMPLE_W-1:0]              sample_power;
+  logic [SAMPLE_W-1:0]              sample_power_r;
+  logic                             sample_valid_r;
+
+  always_comb begin
+    for (int n = 0; n < 4; n++) begin
+      sample_i[n] = i_x_i[POWER_LANES[n]];
+      sample_q[n] = i_x_q[POWER_LANES[n]];
+    end
+  end
+
+  bqk_lms_square #(
+      .IN_W (FIELD_W),
+      .OUT_W(SAMPLE_W),
+      .TERMS(4)
+  ) u_sample_power (
+      .i_a  (sample_i),
+      .i_b  (sample_q),
+      .o_sum(sample_power)
+  );
 
   always_ff @(posedge i_clk) begin
-    logic [SAMPLE_W-1:0] sum;
-    sum = '0;
-    for (int n = 0; n < 4; n++) begin
-      logic signed [SAMPLE_W-1:0] wide_i;
-      logic signed [SAMPLE_W-1:0] wide_q;
-      wide_i = SAMPLE_W'($signed(i_x_i[POWER_LANES[n]]));
-      wide_q = SAMPLE_W'($signed(i_x_q[POWER_LANES[n]]));
-      sum = sum + wide_i * wide_i + wide_q * wide_q;
-    end
-    sample_power_r <= sum;
+    sample_power_r <= sample_power;
   end
 
   always_ff @(posedge i_clk) begin
@@ -80,12 +94,24 @@ module bqk_lms_power
   // CLAMP AND SCALE BY ERROR COUNT
   // One stage only, because the gradient registers the selected gain a stage
   // ahead of its use and the gain must still come from the same P.
-  logic [NORM_W-1:0] scaled_r;
+  logic [POWER_W-1:0] clamped;
+  logic [ NORM_W-1:0] scaled;
+  logic [ NORM_W-1:0] scaled_r;
+
+  assign clamped = (power_r < POWER_MIN) ? POWER_MIN : power_r;
+
+  bqk_lms_product #(
+      .A_W  (POWER_W),
+      .B_W  (ERRORS_W),
+      .OUT_W(NORM_W)
+  ) u_scaled (
+      .i_a      (clamped),
+      .i_b      (ERRORS_W'(ERRORS)),
+      .o_product(scaled)
+  );
 
   always_ff @(posedge i_clk) begin
-    logic [POWER_W-1:0] clamped;
-    clamped = (power_r < POWER_MIN) ? POWER_MIN : power_r;
-    scaled_r <= NORM_W'(clamped) * NORM_W'(ERRORS);
+    scaled_r <= scaled;
   end
 
   // LEADING ONE AND MANTISSA
@@ -112,18 +138,60 @@ module bqk_lms_power
   end
 
   // MODE GAINS
-  function automatic logic [FACTOR_W-1:0] mode_gain(input logic [RECIP_W-1:0] recip,
-                                                    input logic [MODE_W-1:0] mode);
-    logic [RECIP_W+MODE_W-1:0] product;
-    product = (RECIP_W + MODE_W)'(recip) * (RECIP_W + MODE_W)'(mode) + (RECIP_W + MODE_W)'(512);
-    return FACTOR_W'(product >> 10);
+  function automatic logic [FACTOR_W-1:0] mode_gain(input logic [RECIP_W+MODE_W-1:0] product);
+    logic [RECIP_W+MODE_W-1:0] rounded;
+    rounded = product + (RECIP_W + MODE_W)'(512);
+    return FACTOR_W'(rounded >> 10);
   endfunction
 
+  logic [RECIP_W+MODE_W-1:0] dd_product;
+  logic [1:0][1:0][RECIP_W+MODE_W-1:0] rd_product;
+  logic [1:0][RECIP_W+MODE_W-1:0] cm_product;
+
+  bqk_lms_product #(
+      .A_W  (RECIP_W),
+      .B_W  (MODE_W),
+      .OUT_W(RECIP_W + MODE_W)
+  ) u_gain_dd (
+      .i_a      (recip_r),
+      .i_b      (MODE_DD),
+      .o_product(dd_product)
+  );
+
+  for (genvar order = 0; order < 2; order++) begin : g_order
+    for (genvar bin = 0; bin < 2; bin++) begin : g_bin
+      bqk_lms_product #(
+          .A_W  (RECIP_W),
+          .B_W  (MODE_W),
+          .OUT_W(RECIP_W + MODE_W)
+      ) u_gain_rd (
+          .i_a      (recip_r),
+          .i_b      (MODE_RD[order][bin]),
+          .o_product(rd_product[order][bin])
+      );
+    end
+  end
+
+  for (genvar bin = 0; bin < 2; bin++) begin : g_cm_bin
+    bqk_lms_product #(
+        .A_W  (RECIP_W),
+        .B_W  (MODE_W),
+        .OUT_W(RECIP_W + MODE_W)
+    ) u_gain_cm (
+        .i_a      (recip_r),
+        .i_b      (MODE_CM[bin]),
+        .o_product(cm_product[bin])
+    );
+  end
+
   always_ff @(posedge i_clk) begin
-    o_gain_dd <= mode_gain(recip_r, MODE_DD);
+    o_gain_dd <= mode_gain(dd_product);
+    for (int bin = 0; bin < 2; bin++) begin
+      o_gain_cm[bin] <= mode_gain(cm_product[bin]);
+    end
     for (int order = 0; order < 2; order++) begin
       for (int bin = 0; bin < 2; bin++) begin
-        o_gain_rd[order][bin] <= mode_gain(recip_r, MODE_RD[order][bin]);
+        o_gain_rd[order][bin] <= mode_gain(rd_product[order][bin]);
       end
     end
     o_lead <= recip_lead_r;

@@ -144,6 +144,9 @@ package bqk_pkg;
     logic [K_THRESH_W-1:0] k16_exit;
     logic [K_THRESH_W-1:0] k64_enter;
     logic [K_THRESH_W-1:0] k64_exit;
+    logic [K_THRESH_W-1:0] cm64_stage;
+    logic [MSE_W-1:0]      mse64_enter;
+    logic [MSE_W-1:0]      mse64_exit;
   } lms_cfg_t;
 
   typedef struct packed {
