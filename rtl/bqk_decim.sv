@@ -1,8 +1,10 @@
 // Half-band 2x decimator of the baseband field ahead of the equalizer.
 module bqk_decim
   import bqk_pkg::*;
+  import bqk_volterra_pkg::*;
 #(
-    parameter int unsigned LANES = 140
+    parameter int unsigned LANES    = 140,
+    parameter bit          VOLTERRA = 1'b0
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -11,10 +13,14 @@ module bqk_decim
     input  logic                            i_apply,
     input  logic [2*LANES-1:0][FIELD_W-1:0] i_i,
     input  logic [2*LANES-1:0][FIELD_W-1:0] i_q,
+    input  logic [THETA_W-1:0]              i_theta,
+    input  logic [ FREQ_W-1:0]              i_freq,
     output logic                            o_valid,
     output logic                            o_apply,
     output logic [  LANES-1:0][FIELD_W-1:0] o_i,
-    output logic [  LANES-1:0][FIELD_W-1:0] o_q
+    output logic [  LANES-1:0][FIELD_W-1:0] o_q,
+    output logic [THETA_W-1:0]              o_theta,
+    output logic [ FREQ_W-1:0]              o_freq
 );
 
   // WINDOW GEOMETRY
@@ -78,6 +84,39 @@ module bqk_decim
   end
 
   assign o_apply = apply_r[LATENCY-1];
+
+  // NCO PHASE AND WORD
+  if (VOLTERRA) begin : g_volterra
+    logic [LATENCY-1:0][THETA_W-1:0] theta_r;
+    logic [LATENCY-1:0][ FREQ_W-1:0] freq_r;
+
+    always_ff @(posedge i_clk) begin
+      theta_r <= {theta_r[LATENCY-2:0], i_theta};
+      freq_r  <= {freq_r[LATENCY-2:0], i_freq};
+    end
+
+    assign o_theta = theta_r[LATENCY-1];
+    assign o_freq  = freq_r[LATENCY-1];
+
+`ifndef SYNTHESIS
+    // The line has no reset, so the check waits one cycle more than it is
+    // long, past the first edge of the simulation.
+    a_phase_delay :
+    assert property (@(posedge i_clk) 1'b1 [* LATENCY + 2] |-> {o_theta, o_freq} === $past(
+        {i_theta, i_freq}, LATENCY
+    ))
+    else $error("NCO phase and word not delayed with their block");
+`endif
+  end else begin : g_no_volterra
+    // verilator lint_off UNUSEDSIGNAL
+    // The phase and word travel only for the kernel
+    logic unused_phase;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_phase = ^{i_theta, i_freq};
+    assign o_theta = '0;
+    assign o_freq = '0;
+  end
 
   // LANE FILTERS
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane

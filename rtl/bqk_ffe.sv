@@ -1,29 +1,41 @@
 // Feed-forward equalizer, 25 complex taps at T/2, one block of SYMBOLS soft symbols per clock.
 module bqk_ffe
   import bqk_pkg::*;
+  import bqk_volterra_pkg::*;
 #(
-    parameter int unsigned LANES = 140
+    parameter int unsigned LANES    = 140,
+    parameter bit          VOLTERRA = 1'b0
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic                                   i_soft_rst,
-    input  logic                                   i_valid,
-    input  logic                                   i_apply,
-    input  logic [         LANES-1:0][FIELD_W-1:0] i_x_i,
-    input  logic [         LANES-1:0][FIELD_W-1:0] i_x_q,
-    input  logic [      FFE_TAPS-1:0][  TAP_W-1:0] i_tap_i,
-    input  logic [      FFE_TAPS-1:0][    TAP_W:0] i_tap_sum,
-    input  logic [      FFE_TAPS-1:0][    TAP_W:0] i_tap_diff,
-    input  logic                                   i_tap_p,
-    input  logic                                   i_tap_swap,
-    input  logic                                   i_tap_slip,
-    output logic                                   o_valid,
-    output logic                                   o_apply,
-    output logic [symbols(LANES)-1:0][ SOFT_W-1:0] o_y_i,
-    output logic [symbols(LANES)-1:0][ SOFT_W-1:0] o_y_q,
-    output logic                                   o_swap,
-    output logic                                   o_slip,
-    output logic                                   o_p
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  logic                                            i_soft_rst,
+    input  logic                                            i_valid,
+    input  logic                                            i_apply,
+    input  logic          [         LANES-1:0][FIELD_W-1:0] i_x_i,
+    input  logic          [         LANES-1:0][FIELD_W-1:0] i_x_q,
+    input  logic          [      FFE_TAPS-1:0][  TAP_W-1:0] i_tap_i,
+    input  logic          [      FFE_TAPS-1:0][    TAP_W:0] i_tap_sum,
+    input  logic          [      FFE_TAPS-1:0][    TAP_W:0] i_tap_diff,
+    input  logic                                            i_tap_p,
+    input  logic                                            i_tap_swap,
+    input  logic                                            i_tap_slip,
+    input  logic          [       THETA_W-1:0]              i_theta,
+    input  logic          [        FREQ_W-1:0]              i_freq,
+    input  volterra_cfg_t                                   i_vol_cfg,
+    input  logic          [       V_TERMS-1:0][KCOEF_W-1:0] i_kcoef_i,
+    input  logic          [       V_TERMS-1:0][KCOEF_W-1:0] i_kcoef_q,
+    input  logic          [       V_TERMS-1:0][  KCOEF_W:0] i_kcoef_sum,
+    input  logic          [       V_TERMS-1:0][  KCOEF_W:0] i_kcoef_diff,
+    input  logic          [         PSI_W-1:0]              i_psi,
+    output logic                                            o_valid,
+    output logic                                            o_apply,
+    output logic          [symbols(LANES)-1:0][ SOFT_W-1:0] o_y_i,
+    output logic          [symbols(LANES)-1:0][ SOFT_W-1:0] o_y_q,
+    output logic                                            o_swap,
+    output logic                                            o_slip,
+    output logic                                            o_p,
+    output logic          [        V_LAGS-1:0][ MEAN_W-1:0] o_mean_i,
+    output logic          [        V_LAGS-1:0][ MEAN_W-1:0] o_mean_q
 );
 
   localparam int unsigned SYMBOLS = symbols(LANES);
@@ -32,7 +44,7 @@ module bqk_ffe
   localparam int unsigned HIST = (HIST_SAMPLES + LANES - 1) / LANES;  // earlier blocks in a window
   localparam int unsigned SPAN = HIST_SAMPLES + LANES;
   localparam int unsigned PRESUM_W = FIELD_W + 1;
-  localparam int unsigned SLICE_STAGES = 5;  // products to output register
+  localparam int unsigned SLICE_STAGES = 5 + (VOLTERRA ? V_EXTRA_STAGES : 0);  // products to output
   localparam int unsigned LATENCY = 2 + SLICE_STAGES;
 
   // INPUT REGISTER
@@ -113,9 +125,65 @@ module bqk_ffe
 
   assign window_valid = cur_valid_r && (&hist_valid_r);
 
+  // VOLTERRA KERNEL
+  logic [SYMBOLS-1:0][K_W-1:0] kernel_i;
+  logic [SYMBOLS-1:0][K_W-1:0] kernel_q;
+
+  if (VOLTERRA) begin : g_volterra
+    logic [LANES-1:0][PRESUM_W-1:0] cur_d_r;  // a - b
+
+    always_ff @(posedge i_clk) begin
+      for (int l = 0; l < LANES; l++) begin
+        cur_d_r[l] <= PRESUM_W'($signed(in_a_r[l])) - PRESUM_W'($signed(in_b_r[l]));
+      end
+    end
+
+    bqk_volterra #(
+        .LANES(LANES)
+    ) u_volterra (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_soft_rst  (i_soft_rst),
+        .i_valid     (i_valid),
+        .i_apply     (i_apply),
+        .i_cfg       (i_vol_cfg),
+        .i_theta     (i_theta),
+        .i_freq      (i_freq),
+        .i_span_i    (span_a),
+        .i_span_q    (span_b),
+        .i_span_sum  (span_s),
+        .i_diff      (cur_d_r),
+        .i_p         (i_tap_p),
+        .i_kcoef_i   (i_kcoef_i),
+        .i_kcoef_q   (i_kcoef_q),
+        .i_kcoef_sum (i_kcoef_sum),
+        .i_kcoef_diff(i_kcoef_diff),
+        .i_psi       (i_psi),
+        .o_k_i       (kernel_i),
+        .o_k_q       (kernel_q),
+        .o_mean_i    (o_mean_i),
+        .o_mean_q    (o_mean_q)
+    );
+  end else begin : g_no_volterra
+    // verilator lint_off UNUSEDSIGNAL
+    // Nothing takes the kernel's inputs in this build
+    logic unused_kernel;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_kernel = ^{i_theta, i_freq, i_vol_cfg, i_kcoef_i, i_kcoef_q, i_kcoef_sum,
+                             i_kcoef_diff, i_psi};
+
+    assign kernel_i = '0;
+    assign kernel_q = '0;
+    assign o_mean_i = '0;
+    assign o_mean_q = '0;
+  end
+
   // SYMBOL SLICES
   for (genvar j = 0; j < SYMBOLS; j++) begin : g_symbol
-    bqk_ffe_symbol u_symbol (
+    bqk_ffe_symbol #(
+        .VOLTERRA(VOLTERRA)
+    ) u_symbol (
         .i_clk     (i_clk),
         .i_win_a   (span_a[2*j+:WIN]),
         .i_win_b   (span_b[2*j+:WIN]),
@@ -124,6 +192,8 @@ module bqk_ffe
         .i_tap_sum (i_tap_sum),
         .i_tap_diff(i_tap_diff),
         .i_tap_p   (i_tap_p),
+        .i_k_i     (kernel_i[j]),
+        .i_k_q     (kernel_q[j]),
         .o_y_i     (o_y_i[j]),
         .o_y_q     (o_y_q[j])
     );
@@ -190,6 +260,8 @@ module bqk_ffe
   initial begin
     assert (LANES % 14 == 0)
     else $error("LANES must be a multiple of 14");
+    assert (LATENCY == ffe_latency(VOLTERRA))
+    else $error("FFE latency differs from the kernel package");
   end
 
   a_flags_known :

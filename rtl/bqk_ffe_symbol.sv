@@ -1,7 +1,10 @@
 // One output symbol of the FFE: window select, three-multiply taps, sums and rounding.
 module bqk_ffe_symbol
   import bqk_pkg::*;
-(
+  import bqk_volterra_pkg::*;
+#(
+    parameter bit VOLTERRA = 1'b0
+) (
     input  logic                             i_clk,
     input  logic [  FFE_TAPS:0][FIELD_W-1:0] i_win_a,     // window, oldest first
     input  logic [  FFE_TAPS:0][FIELD_W-1:0] i_win_b,
@@ -10,6 +13,8 @@ module bqk_ffe_symbol
     input  logic [FFE_TAPS-1:0][    TAP_W:0] i_tap_sum,   // c + d
     input  logic [FFE_TAPS-1:0][    TAP_W:0] i_tap_diff,  // d - c
     input  logic                             i_tap_p,
+    input  logic [     K_W-1:0]              i_k_i,       // rotated kernel, cycle c + 9
+    input  logic [     K_W-1:0]              i_k_q,
     output logic [  SOFT_W-1:0]              o_y_i,
     output logic [  SOFT_W-1:0]              o_y_q
 );
@@ -139,9 +144,59 @@ module bqk_ffe_symbol
   assign real_part = COMB_W'(sum_cs_r) - COMB_W'(sum_fb_r);
   assign imag_part = COMB_W'(sum_cs_r) + COMB_W'(sum_ea_r);
 
-  always_ff @(posedge i_clk) begin
-    o_y_i <= round_sat(real_part);
-    o_y_q <= round_sat(imag_part);
+  if (VOLTERRA) begin : g_volterra
+    // The sums wait for the kernel, which joins them ahead of the rounding.
+    logic signed [COMB_W-1:0] real_r[V_EXTRA_STAGES];
+    logic signed [COMB_W-1:0] imag_r[V_EXTRA_STAGES];
+
+    always_ff @(posedge i_clk) begin
+      real_r[0] <= real_part;
+      imag_r[0] <= imag_part;
+      for (int stage = 1; stage < V_EXTRA_STAGES; stage++) begin
+        real_r[stage] <= real_r[stage-1];
+        imag_r[stage] <= imag_r[stage-1];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      o_y_i <= round_sat(real_r[V_EXTRA_STAGES-1] + COMB_W'($signed(i_k_i)));
+      o_y_q <= round_sat(imag_r[V_EXTRA_STAGES-1] + COMB_W'($signed(i_k_q)));
+    end
+
+    // ASSERTIONS
+`ifndef SYNTHESIS
+    // The kernel term stays inside the range that the sum was sized for,
+    // once the sine and cosine have left their pipeline after power-up.
+    localparam logic signed [K_W-1:0] K_LIMIT = K_W'(1) <<< (K_W - 3);
+    localparam int unsigned SETTLE_CYCLES = 8;
+
+    logic signed [K_W-1:0] kernel_re;
+    logic signed [K_W-1:0] kernel_im;
+    logic                  kernel_in_range;
+
+    assign kernel_re = i_k_i;
+    assign kernel_im = i_k_q;
+    assign kernel_in_range = kernel_re <= K_LIMIT && kernel_re >= -K_LIMIT &&
+        kernel_im <= K_LIMIT && kernel_im >= -K_LIMIT;
+
+    a_kernel_range :
+    assert property (@(posedge i_clk) 1'b1 ##SETTLE_CYCLES !$isunknown(
+        {i_k_i, i_k_q}
+    ) |-> kernel_in_range)
+    else $error("kernel term beyond its range");
+`endif
+  end else begin : g_no_volterra
+    // verilator lint_off UNUSEDSIGNAL
+    // The kernel term exists only in the kernel build
+    logic unused_kernel;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_kernel = ^{i_k_i, i_k_q};
+
+    always_ff @(posedge i_clk) begin
+      o_y_i <= round_sat(real_part);
+      o_y_q <= round_sat(imag_part);
+    end
   end
 
 endmodule

@@ -2,60 +2,75 @@
 module bqk_lms
   import bqk_pkg::*;
   import bqk_lms_pkg::*;
+  import bqk_volterra_pkg::*;
 #(
     parameter int unsigned LANES       = 140,
     parameter int unsigned FFE_LATENCY = 7,
-    parameter int unsigned CPR_LATENCY = 4
+    parameter int unsigned CPR_LATENCY = 4,
+    parameter bit          VOLTERRA    = 1'b0
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic                                         i_soft_rst,
-    input  logic                                         i_x_valid,
-    input  logic     [         LANES-1:0][  FIELD_W-1:0] i_x_i,
-    input  logic     [         LANES-1:0][  FIELD_W-1:0] i_x_q,
-    input  logic                                         i_z_valid,
-    input  logic                                         i_z_p,
-    input  logic     [symbols(LANES)-1:0][   SOFT_W-1:0] i_z_i,
-    input  logic     [symbols(LANES)-1:0][   SOFT_W-1:0] i_z_q,
-    input  logic                                         i_valid,
-    input  logic                                         i_apply,
-    input  logic     [symbols(LANES)-1:0][   SOFT_W-1:0] i_zc_i,
-    input  logic     [symbols(LANES)-1:0][   SOFT_W-1:0] i_zc_q,
-    input  logic     [       PHASE_W-1:0]                i_theta,
-    input  logic                                         i_qam64,
-    input  logic     [         MSE_W-1:0]                i_mse,
-    input  lms_cfg_t                                     i_cfg,
-    input  logic                                         i_active_bank,
-    input  logic     [      FFE_TAPS-1:0][TAP_ACC_W-1:0] i_acc_i,
-    input  logic     [      FFE_TAPS-1:0][TAP_ACC_W-1:0] i_acc_q,
-    input  logic     [      FFE_TAPS-1:0][    TAP_W-1:0] i_tap_i,
-    input  logic     [      FFE_TAPS-1:0][    TAP_W-1:0] i_tap_q,
-    input  logic                                         i_tap_p,
-    output logic                                         o_upd_valid,
-    output logic                                         o_upd_bank,
-    output logic     [      FFE_TAPS-1:0][TAP_ACC_W-1:0] o_upd_delta_i,
-    output logic     [      FFE_TAPS-1:0][TAP_ACC_W-1:0] o_upd_delta_q,
-    output logic                                         o_shift_valid,
-    output logic                                         o_shift_dir,
-    output logic                                         o_valid,
-    output logic                                         o_apply,
-    output logic                                         o_dd_mode,
-    output logic                                         o_mode_change,
-    output logic                                         o_mode_hold,
-    output logic                                         o_slip,
-    output logic     [      LMS_Z2_W-1:0]                o_z2_mean,
-    output logic     [      LMS_Z4_W-1:0]                o_z4_mean
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic                                                i_soft_rst,
+    input  logic                                                i_x_valid,
+    input  logic          [         LANES-1:0][    FIELD_W-1:0] i_x_i,
+    input  logic          [         LANES-1:0][    FIELD_W-1:0] i_x_q,
+    input  logic          [       THETA_W-1:0]                  i_x_theta,
+    input  logic          [        FREQ_W-1:0]                  i_x_freq,
+    input  logic          [        V_LAGS-1:0][     MEAN_W-1:0] i_x_mean_i,
+    input  logic          [        V_LAGS-1:0][     MEAN_W-1:0] i_x_mean_q,
+    input  logic                                                i_z_valid,
+    input  logic                                                i_z_p,
+    input  logic          [symbols(LANES)-1:0][     SOFT_W-1:0] i_z_i,
+    input  logic          [symbols(LANES)-1:0][     SOFT_W-1:0] i_z_q,
+    input  logic                                                i_valid,
+    input  logic                                                i_apply,
+    input  logic          [symbols(LANES)-1:0][     SOFT_W-1:0] i_zc_i,
+    input  logic          [symbols(LANES)-1:0][     SOFT_W-1:0] i_zc_q,
+    input  logic          [       PHASE_W-1:0]                  i_theta,
+    input  logic                                                i_qam64,
+    input  logic          [         MSE_W-1:0]                  i_mse,
+    input  lms_cfg_t                                            i_cfg,
+    input  volterra_cfg_t                                       i_vol_cfg,
+    input  logic                                                i_active_bank,
+    input  logic          [      FFE_TAPS-1:0][  TAP_ACC_W-1:0] i_acc_i,
+    input  logic          [      FFE_TAPS-1:0][  TAP_ACC_W-1:0] i_acc_q,
+    input  logic          [      FFE_TAPS-1:0][      TAP_W-1:0] i_tap_i,
+    input  logic          [      FFE_TAPS-1:0][      TAP_W-1:0] i_tap_q,
+    input  logic                                                i_tap_p,
+    input  logic          [       V_TERMS-1:0][KCOEF_ACC_W-1:0] i_kacc_i,
+    input  logic          [       V_TERMS-1:0][KCOEF_ACC_W-1:0] i_kacc_q,
+    input  logic          [         PSI_W-1:0]                  i_psi,
+    output logic                                                o_upd_valid,
+    output logic                                                o_upd_bank,
+    output logic          [      FFE_TAPS-1:0][  TAP_ACC_W-1:0] o_upd_delta_i,
+    output logic          [      FFE_TAPS-1:0][  TAP_ACC_W-1:0] o_upd_delta_q,
+    output logic                                                o_kupd_valid,
+    output logic          [       V_TERMS-1:0][KCOEF_ACC_W-1:0] o_kupd_delta_i,
+    output logic          [       V_TERMS-1:0][KCOEF_ACC_W-1:0] o_kupd_delta_q,
+    output logic                                                o_shift_valid,
+    output logic                                                o_shift_dir,
+    output logic                                                o_valid,
+    output logic                                                o_apply,
+    output logic                                                o_dd_mode,
+    output logic                                                o_mode_change,
+    output logic                                                o_mode_hold,
+    output logic                                                o_cm_stage,
+    output logic                                                o_slip,
+    output logic          [      LMS_Z2_W-1:0]                  o_z2_mean,
+    output logic          [      LMS_Z4_W-1:0]                  o_z4_mean
 );
 
   localparam int unsigned ERRORS = err_symbols(LANES);
+  localparam int unsigned LOOP_DELAY = d_lms(VOLTERRA);  // D_LMS of the build
   localparam int unsigned CORE_LATENCY = 6;
-  localparam int PAD = int'(D_LMS) - int'(FFE_LATENCY + CPR_LATENCY + CORE_LATENCY);
+  localparam int PAD = int'(LOOP_DELAY) - int'(FFE_LATENCY + CPR_LATENCY + CORE_LATENCY);
   localparam int unsigned PAD_STAGES = (PAD > 0) ? PAD : 0;
-  localparam int unsigned DEPTH = D_LMS - 6;
+  localparam int unsigned DEPTH = LOOP_DELAY - 6;
   localparam int unsigned HIST = (FFE_TAPS - 1 + LANES - 1) / LANES;
   localparam int unsigned Z_STAGES = (CPR_LATENCY > 1) ? CPR_LATENCY - 1 : 1;
   localparam int unsigned PHASES = 7;
-  localparam int unsigned SUPPRESS_W = $clog2(D_LMS);
+  localparam int unsigned SUPPRESS_W = $clog2(LOOP_DELAY);
   localparam int unsigned RESET_HOLD = 512;  // valid blocks without tap changes after a soft reset
   localparam int unsigned HOLD_W = $clog2(RESET_HOLD + 1);
   localparam int unsigned HOLD_DELAY = PAD_STAGES + 5;  // i_zc to the update decision
@@ -79,6 +94,10 @@ module bqk_lms
 
   if (CPR_LATENCY != POWER_LATENCY) begin : g_cpr_latency
     $error("the block power and the ring residuals need a phase tracker latency of 4");
+  end
+
+  if (VOLTERRA && PAD != 0) begin : g_kernel_delay
+    $error("the kernel gradient needs the FFE and phase tracker to fill the loop delay");
   end
 
   // SAMPLE SIDE
@@ -219,13 +238,14 @@ module bqk_lms
       };
       guard_en_r <= i_cfg.guard_en;
       thresh_r <= i_cfg.guard_thresh;
-      holdoff_set_r <= (i_cfg.guard_holdoff < HOLDOFF_W'(D_LMS)) ? HOLDOFF_W'(D_LMS)
+      holdoff_set_r <= (i_cfg.guard_holdoff < HOLDOFF_W'(LOOP_DELAY)) ? HOLDOFF_W'(LOOP_DELAY)
           : i_cfg.guard_holdoff;
     end
   end
 
   // MODE SWITCH
   logic block_qam64;
+  logic block_cm;
   logic [BLOCK_POWER_W-1:0] power_early;
   logic k_bin;
   logic dd_r;
@@ -250,6 +270,8 @@ module bqk_lms
       .o_dd_mode    (dd_r),
       .o_mode_change(o_mode_change),
       .o_mode_hold  (o_mode_hold),
+      .o_cm_stage   (o_cm_stage),
+      .o_block_cm   (block_cm),
       .o_z2_mean    (o_z2_mean),
       .o_z4_mean    (o_z4_mean)
   );
@@ -270,6 +292,7 @@ module bqk_lms
       .i_power   (power_early),
       .i_valid   (i_valid),
       .i_qam64   (block_qam64),
+      .i_cm      (block_cm),
       .o_radius  (radius)
   );
 
@@ -287,6 +310,7 @@ module bqk_lms
       .i_zc_q   (zc_sel_q),
       .i_theta  (i_theta),
       .i_qam64  (block_qam64),
+      .i_cm     (block_cm),
       .i_radius (radius),
       .i_dd_mode(dd_r),
       .o_e_i    (err_i),
@@ -294,14 +318,14 @@ module bqk_lms
   );
 
   // BLOCK CONTROL AFTER THE ERROR INPUT
-  localparam int unsigned INFO_W = 7;  // dd, qam64, K bin, offset
+  localparam int unsigned INFO_W = 8;  // CM stage, dd, qam64, K bin, offset
 
   logic blk_valid_r;
   logic blk_apply_r;
   logic [INFO_W-1:0] blk_info_r;
 
   always_ff @(posedge i_clk) begin
-    blk_info_r <= {dd_r, block_qam64, k_bin, {at_phase_r, 1'b0} + {3'd0, at_p_r}};
+    blk_info_r <= {block_cm, dd_r, block_qam64, k_bin, {at_phase_r, 1'b0} + {3'd0, at_p_r}};
   end
 
   always_ff @(posedge i_clk) begin
@@ -372,6 +396,7 @@ module bqk_lms
   // GRADIENT AND UPDATE
   logic [LMS_FACTOR_W-1:0] gain_dd;
   logic [1:0][1:0][LMS_FACTOR_W-1:0] gain_rd;
+  logic [1:0][LMS_FACTOR_W-1:0] gain_cm;
   logic [5:0] lead;
   logic suppress;
 
@@ -386,6 +411,7 @@ module bqk_lms
       .i_x_q     (x_q_r),
       .o_gain_dd (gain_dd),
       .o_gain_rd (gain_rd),
+      .o_gain_cm (gain_cm),
       .o_lead    (lead)
   );
 
@@ -403,12 +429,14 @@ module bqk_lms
       .i_dd_mode   (pad_info[6]),
       .i_qam64     (pad_info[5]),
       .i_k_bin     (pad_info[4]),
+      .i_cm        (pad_info[7]),
       .i_bank      (side_bank_r[DEPTH-1]),
       .i_offset    (pad_info[3:0]),
       .i_e_i       (err_pad_i),
       .i_e_q       (err_pad_q),
       .i_gain_dd   (gain_dd),
       .i_gain_rd   (gain_rd),
+      .i_gain_cm   (gain_cm),
       .i_lead      (lead),
       .i_step_k    (update_cfg_r.step_k),
       .i_freeze    (update_cfg_r.freeze),
@@ -423,6 +451,54 @@ module bqk_lms
       .o_valid     (o_valid),
       .o_apply     (o_apply)
   );
+
+  // KERNEL GRADIENT
+  if (VOLTERRA) begin : g_volterra
+    // The DD factor is 2 T_r exactly, because its mode constant is 2048
+    bqk_lms_kernel #(
+        .LANES     (LANES),
+        .LOOP_DELAY(LOOP_DELAY)
+    ) u_kernel (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_soft_rst    (i_soft_rst),
+        .i_x_i         (x_i_r),
+        .i_x_q         (x_q_r),
+        .i_x_theta     (i_x_theta),
+        .i_x_freq      (i_x_freq),
+        .i_x_mean_i    (i_x_mean_i),
+        .i_x_mean_q    (i_x_mean_q),
+        .i_offset      ({phase_r, 1'b0} + {3'd0, i_z_p}),
+        .i_psi         (i_psi),
+        .i_valid       (pad_valid && side_ok_r[DEPTH-1]),
+        .i_dd_mode     (pad_info[6]),
+        .i_apply       (i_apply),
+        .i_cfg         (i_vol_cfg),
+        .i_leak_shift  (update_cfg_r.leak_shift),
+        .i_e_i         (err_pad_i),
+        .i_e_q         (err_pad_q),
+        .i_recip       (LMS_RECIP_W'(gain_dd >> 1)),
+        .i_lead        (lead),
+        .i_kacc_i      (i_kacc_i),
+        .i_kacc_q      (i_kacc_q),
+        .i_upd_valid   (o_upd_valid),
+        .o_kupd_valid  (o_kupd_valid),
+        .o_kupd_delta_i(o_kupd_delta_i),
+        .o_kupd_delta_q(o_kupd_delta_q)
+    );
+  end else begin : g_no_volterra
+    // verilator lint_off UNUSEDSIGNAL
+    // Nothing takes the kernel's inputs in a build without the kernel
+    logic unused_kernel;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_kernel = ^{i_x_theta, i_x_freq, i_x_mean_i, i_x_mean_q, i_vol_cfg, i_kacc_i,
+                             i_kacc_q, i_psi};
+
+    assign o_kupd_valid = 1'b0;
+    assign o_kupd_delta_i = '0;
+    assign o_kupd_delta_q = '0;
+  end
 
   // HOLD AFTER A SOFT RESET
   // Hold tap changes for RESET_HOLD valid blocks after a soft reset, because
@@ -528,7 +604,7 @@ module bqk_lms
     if (!i_rst_n || i_soft_rst) begin
       suppress_r <= '0;
     end else if (o_shift_valid) begin
-      suppress_r <= SUPPRESS_W'(D_LMS - 2);
+      suppress_r <= SUPPRESS_W'(LOOP_DELAY - 2);
     end else if (suppress_r != '0) begin
       suppress_r <= suppress_r - 1'b1;
     end
@@ -556,7 +632,7 @@ module bqk_lms
 
   a_shift_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
-      o_shift_valid |=> !o_shift_valid [* D_LMS]);
+      o_shift_valid |=> !o_shift_valid [* LOOP_DELAY]);
 
   a_no_shift_in_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held |-> !decide);

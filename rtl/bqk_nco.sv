@@ -1,22 +1,26 @@
 // Parallel NCO mixer that shifts the field to baseband.
 module bqk_nco
   import bqk_pkg::*;
+  import bqk_volterra_pkg::*;
 #(
     parameter int unsigned LANES    = 140,
-    parameter bit          LOW_CSPR = 1'b0
+    parameter bit          LOW_CSPR = 1'b0,
+    parameter bit          VOLTERRA = 1'b0
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic                              i_soft_rst,
-    input  logic                              i_valid,
-    input  logic                              i_apply,
-    input  logic     [LANES-1:0][FIELD_W-1:0] i_i,
-    input  logic     [LANES-1:0][FIELD_W-1:0] i_q,
-    input  nco_cfg_t                          i_cfg,
-    output logic                              o_valid,
-    output logic                              o_apply,
-    output logic     [LANES-1:0][FIELD_W-1:0] o_i,
-    output logic     [LANES-1:0][FIELD_W-1:0] o_q
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_soft_rst,
+    input  logic                                i_valid,
+    input  logic                                i_apply,
+    input  logic     [  LANES-1:0][FIELD_W-1:0] i_i,
+    input  logic     [  LANES-1:0][FIELD_W-1:0] i_q,
+    input  nco_cfg_t                            i_cfg,
+    output logic                                o_valid,
+    output logic                                o_apply,
+    output logic     [  LANES-1:0][FIELD_W-1:0] o_i,
+    output logic     [  LANES-1:0][FIELD_W-1:0] o_q,
+    output logic     [THETA_W-1:0]              o_theta,     // block phase of the slot on o_i
+    output logic     [ FREQ_W-1:0]              o_freq       // word the slot was rotated with
 );
 
   localparam int unsigned PIPE = 8;
@@ -220,6 +224,39 @@ module bqk_nco
   assign o_apply = apply_r[PIPE-1];
   assign o_i     = out_i_r;
   assign o_q     = out_q_r;
+
+  // PHASE AND WORD WITH THE BLOCK
+  if (VOLTERRA) begin : g_volterra
+    // theta_r and freq_r hold the phase and word of the slot that entered
+    // one cycle earlier, so the line is one stage shorter than PIPE.
+    logic [   PIPE-2:0][THETA_W-1:0] theta_line_r;
+    logic [   PIPE-2:0][ FREQ_W-1:0] freq_line_r;
+    logic [THETA_W-1:0]              theta_turns;
+
+    // The low-CSPR phase has one more fraction bit, and that bit is always zero.
+    assign theta_turns = THETA_W'(theta_r >> (WORD_W - THETA_W));
+
+    always_ff @(posedge i_clk) begin
+      theta_line_r <= {theta_line_r[PIPE-3:0], theta_turns};
+      freq_line_r  <= {freq_line_r[PIPE-3:0], freq_r};
+    end
+
+    assign o_theta = theta_line_r[PIPE-2];
+    assign o_freq  = freq_line_r[PIPE-2];
+
+`ifndef SYNTHESIS
+    a_theta_lsb_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (WORD_W == THETA_W) || !theta_r[0])
+    else $error("half-sample bit of the block phase set");
+
+    a_freq_with_block :
+    assert property (@(posedge i_clk) i_rst_n [* PIPE + 1] |-> o_freq == $past(freq, PIPE))
+    else $error("NCO word not delayed with its block");
+`endif
+  end else begin : g_no_volterra
+    assign o_theta = '0;
+    assign o_freq  = '0;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

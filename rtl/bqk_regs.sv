@@ -2,10 +2,12 @@
 module bqk_regs
   import bqk_pkg::*;
   import bqk_cdc_pkg::*;
+  import bqk_volterra_pkg::*;
 #(
     parameter int unsigned LANES    = 140,
     parameter bit          LOW_CSPR = 1'b0,
     parameter bit          CDC      = 1'b0,
+    parameter bit          VOLTERRA = 1'b0,
 
     localparam int unsigned CLIP_INC_W  = $clog2(LANES + 1),
     localparam int unsigned FLOOR_INC_W = $clog2(rlanes(LANES, LOW_CSPR) + 1),
@@ -62,6 +64,7 @@ module bqk_regs
     input logic [ PHASE_W-1:0] i_cpr_phase,
     input logic                i_dd_mode,
     input logic                i_mode_hold,
+    input logic                i_cm_stage,
     input logic [LMS_Z2_W-1:0] i_lms_z2,
     input logic [LMS_Z4_W-1:0] i_lms_z4,
 
@@ -77,6 +80,19 @@ module bqk_regs
     input  logic [ CDC_COEF_W-1:0] i_cdc_coef_rdata_q,
     input  logic                   i_cdc_active_bank,
     input  logic                   i_cdc_sat,
+
+    // Volterra kernel settings and bank port, idle when VOLTERRA = 0
+    output volterra_cfg_t                      o_vol_cfg,
+    output logic                               o_kernel_wr,
+    output logic                               o_kernel_bank,
+    output logic          [KERNEL_INDEX_W-1:0] o_kernel_index,
+    output logic          [    APB_DATA_W-1:0] o_kernel_wdata,
+    output logic                               o_kernel_rd_bank,
+    output logic          [KERNEL_INDEX_W-1:0] o_kernel_rd_index,
+    input  logic          [    APB_DATA_W-1:0] i_kernel_rdata,
+    output logic          [KERNEL_INDEX_W-1:0] o_ksnap_index,
+    input  logic          [    APB_DATA_W-1:0] i_ksnap_data,
+    input  logic                               i_kernel_sat,
 
     output logic o_irq
 );
@@ -98,6 +114,8 @@ module bqk_regs
   localparam word_addr_t ADDR_SNAP_DATA = word_addr_t'(12'h214 >> 2);
   localparam word_addr_t ADDR_CDC_INDEX = word_addr_t'(12'h230 >> 2);
   localparam word_addr_t ADDR_CDC_DATA = word_addr_t'(12'h234 >> 2);
+  localparam word_addr_t ADDR_KERNEL_INDEX = word_addr_t'(12'h240 >> 2);
+  localparam word_addr_t ADDR_KERNEL_DATA = word_addr_t'(12'h244 >> 2);
   localparam word_addr_t ADDR_CLIP_COUNT = word_addr_t'(12'h300 >> 2);
   localparam word_addr_t ADDR_FLOOR_COUNT = word_addr_t'(12'h304 >> 2);
   localparam word_addr_t ADDR_LOST_VALID_COUNT = word_addr_t'(12'h308 >> 2);
@@ -122,69 +140,83 @@ module bqk_regs
   localparam int unsigned BUILD_CDC_BIT = 17;
   localparam int unsigned STATUS_CDC_BANK_BIT = 5;
   localparam int unsigned STATUS_MODE_HOLD_BIT = 6;
+  localparam int unsigned STATUS_CM_STAGE_BIT = 7;
   localparam int unsigned CDC_BANK_BIT = 8;
   localparam int unsigned CDC_DATA_Q_LSB = 16;
+  localparam int unsigned BUILD_VOLTERRA_BIT = 18;
+  localparam int unsigned STATUS_KERNEL_SAT_BIT = 8;
+  localparam int unsigned KERNEL_BANK_BIT = 8;
+  localparam int unsigned IRQ_KERNEL_SAT = 8;
+
+  // The snapshot index and the interrupt word grow by the kernel's entries
+  localparam int unsigned SNAP_INDEX_W = VOLTERRA ? KSNAP_INDEX_W : TAP_INDEX_W;
+  localparam int unsigned IRQ_BITS = VOLTERRA ? IRQ_KERNEL_SAT + 1 : IRQ_W;
 
   // The compensator's interrupt source exists only in CDC builds
-  localparam logic [IRQ_W-1:0] IRQ_USED = CDC ? '1 : ~(IRQ_W'(1) << IRQ_CDC_SAT);
+  localparam logic [IRQ_BITS-1:0] IRQ_USED = CDC ? '1 : ~(IRQ_BITS'(1) << IRQ_CDC_SAT);
 
   // STATE
-  cfg_t                         pending;
+  cfg_t                          pending;
 
-  logic                         pready_r;
-  logic                         soft_rst_r;
-  logic                         apply_r;
-  logic                         apply_busy_r;
-  logic                         snap_busy_r;
-  logic       [      IRQ_W-1:0] irq_status_r;
-  logic       [      IRQ_W-1:0] irq_status_nxt;
-  logic       [      IRQ_W-1:0] irq_enable_r;
-  logic       [      IRQ_W-1:0] irq_enable_nxt;
-  logic                         irq_r;
-  logic       [TAP_INDEX_W-1:0] tap_index_r;
-  logic                         tap_bank_r;
-  logic       [ APB_DATA_W-1:0] tap_wdata_r;
-  logic                         tap_wr_r;
-  logic       [TAP_INDEX_W-1:0] snap_index_r;
+  logic                          pready_r;
+  logic                          soft_rst_r;
+  logic                          apply_r;
+  logic                          apply_busy_r;
+  logic                          snap_busy_r;
+  logic       [    IRQ_BITS-1:0] irq_status_r;
+  logic       [    IRQ_BITS-1:0] irq_status_nxt;
+  logic       [    IRQ_BITS-1:0] irq_enable_r;
+  logic       [    IRQ_BITS-1:0] irq_enable_nxt;
+  logic                          irq_r;
+  logic       [ TAP_INDEX_W-1:0] tap_index_r;
+  logic                          tap_bank_r;
+  logic       [  APB_DATA_W-1:0] tap_wdata_r;
+  logic                          tap_wr_r;
+  logic       [SNAP_INDEX_W-1:0] snap_index_r;
 
   // APB DECODE
-  word_addr_t                   word_addr;
-  logic                         access;
-  logic                         write_access;
-  logic                         read_access;
-  logic                         mapped;
-  logic                         read_only;
-  logic                         tap_refused;
-  logic                         error;
-  logic                         write_ok;
-  logic       [ APB_DATA_W-1:0] read_value;
+  word_addr_t                    word_addr;
+  logic                          access;
+  logic                          write_access;
+  logic                          read_access;
+  logic                          mapped;
+  logic                          read_only;
+  logic                          tap_refused;
+  logic                          error;
+  logic                          write_ok;
+  logic       [  APB_DATA_W-1:0] read_value;
 
-  logic       [ APB_DATA_W-1:0] image_tap_index;
-  logic       [ APB_DATA_W-1:0] image_status;
-  logic                         shadow_hit;
-  logic       [ APB_DATA_W-1:0] shadow_value;
-  logic       [ APB_DATA_W-1:0] image_cdc_index;
-  logic       [ APB_DATA_W-1:0] image_cdc_data;
-  logic                         cdc_refused;
-  logic                         cdc_bank_in_use;
+  logic       [  APB_DATA_W-1:0] image_tap_index;
+  logic       [  APB_DATA_W-1:0] image_status;
+  logic                          shadow_hit;
+  logic       [  APB_DATA_W-1:0] shadow_value;
+  logic       [  APB_DATA_W-1:0] image_cdc_index;
+  logic       [  APB_DATA_W-1:0] image_cdc_data;
+  logic                          cdc_refused;
+  logic                          cdc_bank_in_use;
+  logic       [  APB_DATA_W-1:0] image_kernel_index;
+  logic       [  APB_DATA_W-1:0] image_kernel_data;
+  logic       [  APB_DATA_W-1:0] image_ksnap_data;
+  logic                          kernel_refused;
+  logic                          kernel_sat_seen;
 
-  logic                         cmd_write;
-  logic                         apply_request;
-  logic                         apply_accept;
-  logic                         apply_ignored;
-  logic                         snap_accept;
-  logic                         snap_done;
-  logic                         clear_counters;
-  logic                         tap_write;
-  logic       [      IRQ_W-1:0] irq_source;
-  logic       [      IRQ_W-1:0] irq_clear;
+  logic                          cmd_write;
+  logic                          apply_request;
+  logic                          apply_accept;
+  logic                          apply_ignored;
+  logic                          snap_accept;
+  logic                          snap_done;
+  logic                          clear_counters;
+  logic                          tap_write;
+  logic       [    IRQ_BITS-1:0] irq_source;
+  logic       [    IRQ_BITS-1:0] irq_clear;
 
-  logic       [    COUNT_W-1:0] clip_count;
-  logic       [    COUNT_W-1:0] floor_count;
-  logic       [    COUNT_W-1:0] lost_valid_count;
-  logic       [    COUNT_W-1:0] drop_count;
-  logic       [    COUNT_W-1:0] slip_count;
-  logic       [    COUNT_W-1:0] mode_change_count;
+  logic       [     COUNT_W-1:0] clip_count;
+  logic       [     COUNT_W-1:0] floor_count;
+  logic       [     COUNT_W-1:0] lost_valid_count;
+  logic       [     COUNT_W-1:0] drop_count;
+  logic       [     COUNT_W-1:0] slip_count;
+  logic       [     COUNT_W-1:0] mode_change_count;
 
   assign o_pready = pready_r && i_rst_n;
   assign access = i_psel && i_penable && o_pready;
@@ -204,6 +236,7 @@ module bqk_regs
       ADDR_CTRL, ADDR_CMD, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE: read_only = 1'b0;
       ADDR_TAP_INDEX, ADDR_TAP_WDATA, ADDR_SNAP_INDEX: read_only = 1'b0;
       ADDR_CDC_INDEX, ADDR_CDC_DATA: mapped = CDC;
+      ADDR_KERNEL_INDEX, ADDR_KERNEL_DATA: mapped = VOLTERRA;
       default: mapped = shadow_hit;
     endcase
   end
@@ -214,7 +247,8 @@ module bqk_regs
 
   assign error = access && (!mapped || (i_pwrite && read_only)
                             || (i_pwrite && (word_addr == ADDR_TAP_WDATA) && tap_refused)
-                            || (i_pwrite && (word_addr == ADDR_CDC_DATA) && cdc_refused));
+                            || (i_pwrite && (word_addr == ADDR_CDC_DATA) && cdc_refused)
+                            || (i_pwrite && (word_addr == ADDR_KERNEL_DATA) && kernel_refused));
   assign write_ok = write_access && !error;
 
   assign o_pslverr = error;
@@ -234,6 +268,8 @@ module bqk_regs
     image_status[4] = i_active_bank;
     image_status[STATUS_CDC_BANK_BIT] = cdc_bank_in_use;
     image_status[STATUS_MODE_HOLD_BIT] = i_mode_hold;
+    image_status[STATUS_CM_STAGE_BIT] = i_cm_stage;
+    image_status[STATUS_KERNEL_SAT_BIT] = kernel_sat_seen;
   end
 
   // READ MUX
@@ -245,6 +281,7 @@ module bqk_regs
         read_value[15:0] = 16'(LANES);
         read_value[BUILD_LOW_CSPR_BIT] = LOW_CSPR;
         read_value[BUILD_CDC_BIT] = CDC;
+        read_value[BUILD_VOLTERRA_BIT] = VOLTERRA;
       end
       ADDR_CTRL: read_value = APB_DATA_W'(soft_rst_r);
       ADDR_STATUS: read_value = image_status;
@@ -253,8 +290,10 @@ module bqk_regs
       ADDR_TAP_INDEX: read_value = image_tap_index;
       ADDR_SNAP_INDEX: read_value = APB_DATA_W'(snap_index_r);
       ADDR_SNAP_DATA: begin
-        if (snap_index_r < TAP_INDEX_W'(SNAP_ENTRIES)) begin
+        if (snap_index_r < SNAP_INDEX_W'(SNAP_ENTRIES)) begin
           read_value = i_snap_data;
+        end else begin
+          read_value = image_ksnap_data;
         end
       end
       ADDR_CLIP_COUNT: read_value = clip_count;
@@ -272,24 +311,28 @@ module bqk_regs
       ADDR_LMS_Z4: read_value = APB_DATA_W'(i_lms_z4);
       ADDR_CDC_INDEX: read_value = image_cdc_index;
       ADDR_CDC_DATA: read_value = image_cdc_data;
+      ADDR_KERNEL_INDEX: read_value = image_kernel_index;
+      ADDR_KERNEL_DATA: read_value = image_kernel_data;
       default: read_value = shadow_value;
     endcase
   end
 
   // SHADOW AND PENDING SET
   bqk_regs_shadow #(
-      .CDC(CDC)
+      .CDC     (CDC),
+      .VOLTERRA(VOLTERRA)
   ) u_shadow (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_word_addr (word_addr),
-      .i_write     (write_ok),
-      .i_wdata     (i_pwdata),
-      .i_strobe    (i_pstrb),
-      .i_apply     (apply_accept),
-      .o_hit       (shadow_hit),
-      .o_read_value(shadow_value),
-      .o_pending   (pending)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_word_addr  (word_addr),
+      .i_write      (write_ok),
+      .i_wdata      (i_pwdata),
+      .i_strobe     (i_pstrb),
+      .i_apply      (apply_accept),
+      .o_hit        (shadow_hit),
+      .o_read_value (shadow_value),
+      .o_pending    (pending),
+      .o_vol_pending(o_vol_cfg)
   );
 
   // COMMANDS
@@ -313,15 +356,20 @@ module bqk_regs
     irq_source[IRQ_MODE_CHANGE] = i_mode_change;
     irq_source[IRQ_APPLY_IGNORED] = apply_ignored;
     irq_source[IRQ_CDC_SAT] = CDC && i_cdc_sat;
-
-    irq_clear = '0;
-    if (write_ok && (word_addr == ADDR_IRQ_STATUS) && i_pstrb[0]) begin
-      irq_clear = i_pwdata[IRQ_W-1:0];
+    if (VOLTERRA) begin
+      irq_source[IRQ_BITS-1] = i_kernel_sat;
     end
 
+    // Strobes per byte, since the kernel's bit 8 sits in byte 1
+    irq_clear = '0;
     irq_enable_nxt = irq_enable_r;
-    if (write_ok && (word_addr == ADDR_IRQ_ENABLE) && i_pstrb[0]) begin
-      irq_enable_nxt = i_pwdata[IRQ_W-1:0] & IRQ_USED;
+    for (int b = 0; b < IRQ_BITS; b++) begin
+      if (write_ok && (word_addr == ADDR_IRQ_STATUS) && i_pstrb[b/8]) begin
+        irq_clear[b] = i_pwdata[b];
+      end
+      if (write_ok && (word_addr == ADDR_IRQ_ENABLE) && i_pstrb[b/8]) begin
+        irq_enable_nxt[b] = i_pwdata[b] && IRQ_USED[b];
+      end
     end
 
     // A source wins over a clear in the same cycle
@@ -383,7 +431,7 @@ module bqk_regs
         tap_wdata_r <= merge_bytes(tap_wdata_r, i_pwdata, i_pstrb);
       end
       if (write_ok && (word_addr == ADDR_SNAP_INDEX) && i_pstrb[0]) begin
-        snap_index_r <= i_pwdata[TAP_INDEX_W-1:0];
+        snap_index_r <= i_pwdata[SNAP_INDEX_W-1:0];
       end
     end
   end
@@ -490,6 +538,107 @@ module bqk_regs
     assign o_cdc_coef_rd_index = '0;
   end
 
+  // VOLTERRA KERNEL BANK
+  if (VOLTERRA) begin : gen_kernel
+    logic [KERNEL_INDEX_W-1:0] index_r;
+    logic                      bank_r;
+    logic                      kernel_wr_r;
+    logic                      kernel_bank_r;
+    logic [KERNEL_INDEX_W-1:0] kernel_index_r;
+    logic [    APB_DATA_W-1:0] kernel_wdata_r;
+    logic                      sat_seen_r;
+    logic                      index_write;
+    logic                      data_access;
+    logic                      data_write;
+
+    // As for the compensator bank, the read data comes from the index and
+    // bank of the previous cycle, which an access never changes in its own
+    // cycle.
+    always_comb begin
+      image_kernel_index = '0;
+      image_kernel_index[KERNEL_INDEX_W-1:0] = index_r;
+      image_kernel_index[KERNEL_BANK_BIT] = bank_r;
+    end
+
+    assign image_kernel_data = i_kernel_rdata;
+    assign image_ksnap_data = (snap_index_r >= SNAP_INDEX_W'(KSNAP_BASE))
+        && (snap_index_r <= SNAP_INDEX_W'(KSNAP_BASE + KERNEL_INDEX_PSI)) ? i_ksnap_data : '0;
+
+    // Writes only go to the idle tap bank and never during an apply
+    assign kernel_refused = (bank_r == i_active_bank) || apply_busy_r;
+
+    assign index_write = write_ok && (word_addr == ADDR_KERNEL_INDEX);
+    assign data_access = access && !error && (word_addr == ADDR_KERNEL_DATA);
+    assign data_write = data_access && i_pwrite;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        index_r <= '0;
+        bank_r <= 1'b0;
+        kernel_wr_r <= 1'b0;
+        kernel_bank_r <= 1'b0;
+        kernel_index_r <= '0;
+        kernel_wdata_r <= '0;
+        sat_seen_r <= 1'b0;
+      end else begin
+        kernel_wr_r <= data_write;
+
+        // Index and bank
+        if (index_write) begin
+          if (i_pstrb[0]) begin
+            index_r <= i_pwdata[KERNEL_INDEX_W-1:0];
+          end
+          if (i_pstrb[1]) begin
+            bank_r <= i_pwdata[KERNEL_BANK_BIT];
+          end
+        end else if (data_access) begin
+          index_r <= index_r + 1'b1;
+        end
+
+        // Entry write, strobed bytes merged into the entry's image
+        if (data_write) begin
+          kernel_bank_r  <= bank_r;
+          kernel_index_r <= index_r;
+          kernel_wdata_r <= merge_bytes(image_kernel_data, i_pwdata, i_pstrb);
+        end
+
+        if (i_kernel_sat) begin
+          sat_seen_r <= 1'b1;
+        end
+      end
+    end
+
+    assign kernel_sat_seen = sat_seen_r;
+    assign o_kernel_wr = kernel_wr_r;
+    assign o_kernel_bank = kernel_bank_r;
+    assign o_kernel_index = kernel_index_r;
+    assign o_kernel_wdata = kernel_wdata_r;
+    assign o_kernel_rd_bank = bank_r;
+    assign o_kernel_rd_index = index_r;
+    assign o_ksnap_index = snap_index_r[KERNEL_INDEX_W-1:0];
+
+  end else begin : gen_no_kernel
+    // verilator lint_off UNUSEDSIGNAL
+    // The kernel port has no kernel behind it in this build
+    logic unused_kernel;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_kernel = ^{i_kernel_rdata, i_ksnap_data, i_kernel_sat};
+
+    assign image_kernel_index = '0;
+    assign image_kernel_data = '0;
+    assign image_ksnap_data = '0;
+    assign kernel_refused = 1'b1;
+    assign kernel_sat_seen = 1'b0;
+    assign o_kernel_wr = 1'b0;
+    assign o_kernel_bank = 1'b0;
+    assign o_kernel_index = '0;
+    assign o_kernel_wdata = '0;
+    assign o_kernel_rd_bank = 1'b0;
+    assign o_kernel_rd_index = '0;
+    assign o_ksnap_index = '0;
+  end
+
   // COUNTERS
   bqk_regs_counters #(
       .CLIP_INC_W (CLIP_INC_W),
@@ -521,7 +670,7 @@ module bqk_regs
   assign o_tap_index = tap_index_r;
   assign o_tap_wdata = tap_wdata_r;
   assign o_snap_req = snap_busy_r;
-  assign o_snap_index = snap_index_r;
+  assign o_snap_index = snap_index_r[TAP_INDEX_W-1:0];
   assign o_irq = irq_r;
 
   // ASSERTIONS
@@ -627,6 +776,26 @@ module bqk_regs
   end else begin : gen_no_cdc_checks
     assert property (!o_cdc_coef_wr && !cdc_bank_in_use)
     else $error("bqk_regs: coefficient port active in a build without the compensator");
+  end
+
+  // Kernel bank port
+  if (VOLTERRA) begin : gen_kernel_checks
+    assert property (o_kernel_wr |-> (o_kernel_bank != i_active_bank) && !apply_busy_r)
+    else $error("bqk_regs: kernel write to the active bank or during an apply");
+
+    assert property (o_kernel_wr |=> !o_kernel_wr)
+    else $error("bqk_regs: kernel write longer than one cycle");
+
+    assert property (gen_kernel.data_access |=> o_kernel_rd_index == $past(
+        o_kernel_rd_index
+    ) + 1'b1)
+    else $error("bqk_regs: kernel index did not step");
+
+    assert property (i_kernel_sat |=> kernel_sat_seen && irq_status_r[IRQ_KERNEL_SAT])
+    else $error("bqk_regs: kernel saturation not recorded");
+  end else begin : gen_no_kernel_checks
+    assert property (!o_kernel_wr && !kernel_sat_seen)
+    else $error("bqk_regs: kernel port active in a build without the kernel");
   end
 
   // Interrupt output follows status and enable

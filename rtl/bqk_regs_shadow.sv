@@ -1,21 +1,24 @@
 // Shadow and pending settings of the register file, with their write clamps.
 module bqk_regs_shadow
   import bqk_pkg::*;
+  import bqk_volterra_pkg::*;
 #(
-    parameter bit CDC = 1'b0,
+    parameter bit CDC      = 1'b0,
+    parameter bit VOLTERRA = 1'b0,
 
     localparam int unsigned WORD_W = APB_ADDR_W - 2
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic [    WORD_W-1:0] i_word_addr,
-    input  logic                  i_write,       // accepted write in its access cycle
-    input  logic [APB_DATA_W-1:0] i_wdata,
-    input  logic [           3:0] i_strobe,
-    input  logic                  i_apply,       // accepted APPLY
-    output logic                  o_hit,         // address of a shadowed register
-    output logic [APB_DATA_W-1:0] o_read_value,
-    output cfg_t                  o_pending
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic          [    WORD_W-1:0] i_word_addr,
+    input  logic                           i_write,       // accepted write in its access cycle
+    input  logic          [APB_DATA_W-1:0] i_wdata,
+    input  logic          [           3:0] i_strobe,
+    input  logic                           i_apply,       // accepted APPLY
+    output logic                           o_hit,         // address of a shadowed register
+    output logic          [APB_DATA_W-1:0] o_read_value,
+    output cfg_t                           o_pending,
+    output volterra_cfg_t                  o_vol_pending
 );
 
   // REGISTER MAP
@@ -39,17 +42,22 @@ module bqk_regs_shadow
   localparam word_addr_t ADDR_LMS_POWER_WINDOW = word_addr_t'(12'h14C >> 2);
   localparam word_addr_t ADDR_LMS_K16 = word_addr_t'(12'h150 >> 2);
   localparam word_addr_t ADDR_LMS_K64 = word_addr_t'(12'h154 >> 2);
+  localparam word_addr_t ADDR_LMS_CM64 = word_addr_t'(12'h158 >> 2);
+  localparam word_addr_t ADDR_LMS_MSE64 = word_addr_t'(12'h15C >> 2);
   localparam word_addr_t ADDR_CDC_CTRL = word_addr_t'(12'h160 >> 2);
+  localparam word_addr_t ADDR_KERNEL_CTRL = word_addr_t'(12'h170 >> 2);
 
   // Field positions
   localparam int unsigned K_ENTER_LSB = 0;
   localparam int unsigned K_EXIT_LSB = 16;
+  localparam int unsigned MSE_ENTER_LSB = 0;
+  localparam int unsigned MSE_EXIT_LSB = 16;
 
   // Write clamps
   localparam logic [INT_W-1:0] FLOOR_MIN = INT_W'(1);
   localparam logic [INT_W-1:0] FLOOR_RESET = INT_W'(1);
   localparam logic [INT_W-1:0] FLOOR_MAX = INT_W'((1 << (INT_W - 1)) - 1);
-  localparam logic [HOLDOFF_W-1:0] HOLDOFF_MIN = HOLDOFF_W'(D_LMS);
+  localparam logic [HOLDOFF_W-1:0] HOLDOFF_MIN = HOLDOFF_W'(d_lms(VOLTERRA));
   localparam logic [3:0] AGC_SHIFT_MIN = 4'd3;  // smallest stable gain loop shift
   localparam logic [3:0] CARRIER_SHIFT_MIN = 4'd2;  // smallest stable carrier loop shift
   localparam logic [3:0] KP_SHIFT_MIN = 4'd3;  // smallest stable phase loop shifts
@@ -83,8 +91,11 @@ module bqk_regs_shadow
           guard_holdoff: HOLDOFF_W'(8'h20),
           k16_enter: K_THRESH_W'(10'h188),
           k16_exit: K_THRESH_W'(10'h192),
-          k64_enter: K_THRESH_W'(10'h176),
-          k64_exit: K_THRESH_W'(10'h17A)
+          k64_enter: K_THRESH_W'(10'h16B),
+          k64_exit: K_THRESH_W'(10'h17A),
+          cm64_stage: K_THRESH_W'(10'h16C),
+          mse64_enter: MSE_W'(16'h1456),
+          mse64_exit: MSE_W'(16'h2000)
       },
       cpr: '{kp_shift: 4'd4, ki_shift: 5'd10},
       demap: '{qam64: 1'b0, rotation: 2'd0},
@@ -115,7 +126,10 @@ module bqk_regs_shadow
   logic [APB_DATA_W-1:0] image_mse_ctrl;
   logic [APB_DATA_W-1:0] image_lms_k16;
   logic [APB_DATA_W-1:0] image_lms_k64;
+  logic [APB_DATA_W-1:0] image_lms_cm64;
+  logic [APB_DATA_W-1:0] image_lms_mse64;
   logic [APB_DATA_W-1:0] image_cdc_ctrl;
+  logic [APB_DATA_W-1:0] image_kernel_ctrl;
 
   always_comb begin
     image_agc_ctrl = '0;
@@ -172,6 +186,12 @@ module bqk_regs_shadow
     image_lms_k64[K_ENTER_LSB+:K_THRESH_W] = shadow_r.lms.k64_enter;
     image_lms_k64[K_EXIT_LSB+:K_THRESH_W] = shadow_r.lms.k64_exit;
 
+    image_lms_cm64 = APB_DATA_W'(shadow_r.lms.cm64_stage);
+
+    image_lms_mse64 = '0;
+    image_lms_mse64[MSE_ENTER_LSB+:MSE_W] = shadow_r.lms.mse64_enter;
+    image_lms_mse64[MSE_EXIT_LSB+:MSE_W] = shadow_r.lms.mse64_exit;
+
     image_cdc_ctrl = APB_DATA_W'(shadow_r.cdc.bank_sel);
   end
 
@@ -198,9 +218,15 @@ module bqk_regs_shadow
       ADDR_MSE_CTRL: o_read_value = image_mse_ctrl;
       ADDR_LMS_K16: o_read_value = image_lms_k16;
       ADDR_LMS_K64: o_read_value = image_lms_k64;
+      ADDR_LMS_CM64: o_read_value = image_lms_cm64;
+      ADDR_LMS_MSE64: o_read_value = image_lms_mse64;
       ADDR_CDC_CTRL: begin
         o_hit = CDC;
         o_read_value = CDC ? image_cdc_ctrl : '0;
+      end
+      ADDR_KERNEL_CTRL: begin
+        o_hit = VOLTERRA;
+        o_read_value = image_kernel_ctrl;
       end
       default: o_hit = 1'b0;
     endcase
@@ -324,6 +350,13 @@ module bqk_regs_shadow
           shadow_nxt.lms.k64_enter = write_data[K_ENTER_LSB+:K_THRESH_W];
           shadow_nxt.lms.k64_exit  = write_data[K_EXIT_LSB+:K_THRESH_W];
         end
+        ADDR_LMS_CM64: begin
+          shadow_nxt.lms.cm64_stage = write_data[K_THRESH_W-1:0];
+        end
+        ADDR_LMS_MSE64: begin
+          shadow_nxt.lms.mse64_enter = write_data[MSE_ENTER_LSB+:MSE_W];
+          shadow_nxt.lms.mse64_exit  = write_data[MSE_EXIT_LSB+:MSE_W];
+        end
         ADDR_CDC_CTRL: begin
           if (CDC) begin
             shadow_nxt.cdc.bank_sel = write_data[0];
@@ -350,10 +383,73 @@ module bqk_regs_shadow
 
   assign o_pending = pending_r;
 
+  // KERNEL SETTINGS
+  if (VOLTERRA) begin : g_kernel
+    localparam volterra_cfg_t KERNEL_RESET = '{
+        enable: KENABLE_RESET,
+        freeze: KFREEZE_RESET,
+        step: KSTEP_RESET
+    };
+
+    volterra_cfg_t kernel_r;
+    volterra_cfg_t kernel_nxt;
+    volterra_cfg_t kernel_pending_r;
+
+    always_comb begin
+      image_kernel_ctrl = '0;
+      image_kernel_ctrl[4:0] = kernel_r.step;
+      image_kernel_ctrl[8] = kernel_r.freeze;
+      image_kernel_ctrl[16] = kernel_r.enable;
+    end
+
+    always_comb begin
+      kernel_nxt = kernel_r;
+      if (i_write && (i_word_addr == ADDR_KERNEL_CTRL)) begin
+        if (write_data[4:0] < 5'(STEP_K_MIN)) begin
+          kernel_nxt.step = 5'(STEP_K_MIN);
+        end else if (write_data[4:0] > 5'(STEP_K_MAX)) begin
+          kernel_nxt.step = 5'(STEP_K_MAX);
+        end else begin
+          kernel_nxt.step = write_data[4:0];
+        end
+        kernel_nxt.freeze = write_data[8];
+        kernel_nxt.enable = write_data[16];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        kernel_r <= KERNEL_RESET;
+        kernel_pending_r <= KERNEL_RESET;
+      end else begin
+        kernel_r <= kernel_nxt;
+        if (i_apply) begin
+          kernel_pending_r <= kernel_r;
+        end
+      end
+    end
+
+    assign o_vol_pending = kernel_pending_r;
+
+`ifndef SYNTHESIS
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        kernel_r.step inside {[5'(STEP_K_MIN) : 5'(STEP_K_MAX)]})
+    else $error("bqk_regs_shadow: kernel STEP out of range");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_apply |=> $stable(
+        kernel_pending_r
+    ))
+    else $error("bqk_regs_shadow: kernel pending settings changed without an APPLY");
+`endif
+  end else begin : g_no_kernel
+    assign image_kernel_ctrl = '0;
+    assign o_vol_pending = '0;
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert (D_LMS <= 8'h20 && D_LMS < (1 << HOLDOFF_W))
+    assert (d_lms(VOLTERRA) <= 8'h20 && d_lms(VOLTERRA) < (1 << HOLDOFF_W))
     else $error("bqk_regs_shadow: D_LMS above the HOLDOFF reset value");
   end
 

@@ -1,7 +1,10 @@
 // Two FFE tap banks with window phase, LMS update, guard shift, firmware load and snapshot.
 module bqk_tap_bank
   import bqk_pkg::*;
-(
+  import bqk_volterra_pkg::*;
+#(
+    parameter bit VOLTERRA = 1'b0
+) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
     input  logic                                      i_soft_rst,
@@ -31,7 +34,31 @@ module bqk_tap_bank
     output logic     [   FFE_TAPS-1:0][      TAP_W:0] o_tap_diff,
     output logic                                      o_tap_p,
     output logic                                      o_tap_swap,
-    output logic                                      o_tap_slip
+    output logic                                      o_tap_slip,
+
+    // VOLTERRA KERNEL
+    input  logic [        FREQ_W-1:0]                  i_shift_freq,
+    input  logic                                       i_kupd_valid,
+    input  logic [       V_TERMS-1:0][KCOEF_ACC_W-1:0] i_kupd_delta_i,
+    input  logic [       V_TERMS-1:0][KCOEF_ACC_W-1:0] i_kupd_delta_q,
+    input  logic                                       i_kernel_wr,
+    input  logic                                       i_kernel_bank,
+    input  logic [KERNEL_INDEX_W-1:0]                  i_kernel_index,
+    input  logic [    APB_DATA_W-1:0]                  i_kernel_wdata,
+    input  logic                                       i_kernel_rd_bank,
+    input  logic [KERNEL_INDEX_W-1:0]                  i_kernel_rd_index,
+    output logic [    APB_DATA_W-1:0]                  o_kernel_rdata,
+    input  logic [KERNEL_INDEX_W-1:0]                  i_ksnap_index,
+    output logic [    APB_DATA_W-1:0]                  o_ksnap_data,
+    output logic                                       o_kernel_sat,
+    output logic [       V_TERMS-1:0][KCOEF_ACC_W-1:0] o_kacc_i,
+    output logic [       V_TERMS-1:0][KCOEF_ACC_W-1:0] o_kacc_q,
+    output logic [         PSI_W-1:0]                  o_psi_acc,
+    output logic [       V_TERMS-1:0][    KCOEF_W-1:0] o_kcoef_i,
+    output logic [       V_TERMS-1:0][    KCOEF_W-1:0] o_kcoef_q,
+    output logic [       V_TERMS-1:0][      KCOEF_W:0] o_kcoef_sum,
+    output logic [       V_TERMS-1:0][      KCOEF_W:0] o_kcoef_diff,
+    output logic [         PSI_W-1:0]                  o_psi
 );
 
   localparam int unsigned BANKS = 2;
@@ -271,6 +298,63 @@ module bqk_tap_bank
   end
 
   assign o_snap_done = snap_done_r;
+
+  // VOLTERRA KERNEL
+  if (VOLTERRA) begin : g_kernel
+    bqk_tap_bank_kernel u_kernel (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_active         (active_r),
+        .i_swap           (swap),
+        .i_shift          (shift),
+        .i_shift_dir      (i_shift_dir),
+        .i_shift_freq     (i_shift_freq),
+        .i_update         (update),
+        .i_kupd_valid     (i_kupd_valid),
+        .i_kupd_delta_i   (i_kupd_delta_i),
+        .i_kupd_delta_q   (i_kupd_delta_q),
+        .i_kernel_wr      (i_kernel_wr),
+        .i_kernel_bank    (i_kernel_bank),
+        .i_kernel_index   (i_kernel_index),
+        .i_kernel_wdata   (i_kernel_wdata),
+        .i_kernel_rd_bank (i_kernel_rd_bank),
+        .i_kernel_rd_index(i_kernel_rd_index),
+        .o_kernel_rdata   (o_kernel_rdata),
+        .i_snap_take      (snap_take_r),
+        .i_ksnap_index    (i_ksnap_index),
+        .o_ksnap_data     (o_ksnap_data),
+        .o_kernel_sat     (o_kernel_sat),
+        .o_kacc_i         (o_kacc_i),
+        .o_kacc_q         (o_kacc_q),
+        .o_psi_acc        (o_psi_acc),
+        .o_kcoef_i        (o_kcoef_i),
+        .o_kcoef_q        (o_kcoef_q),
+        .o_kcoef_sum      (o_kcoef_sum),
+        .o_kcoef_diff     (o_kcoef_diff),
+        .o_psi            (o_psi)
+    );
+  end else begin : g_no_kernel
+    // verilator lint_off UNUSEDSIGNAL
+    // The kernel port is idle in a build without the kernel
+    logic unused_kernel;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_kernel = ^{i_shift_freq, i_kupd_valid, i_kupd_delta_i, i_kupd_delta_q,
+                             i_kernel_wr, i_kernel_bank, i_kernel_index, i_kernel_wdata,
+                             i_kernel_rd_bank, i_kernel_rd_index, i_ksnap_index};
+
+    assign o_kernel_rdata = '0;
+    assign o_ksnap_data = '0;
+    assign o_kernel_sat = 1'b0;
+    assign o_kacc_i = '0;
+    assign o_kacc_q = '0;
+    assign o_psi_acc = '0;
+    assign o_kcoef_i = '0;
+    assign o_kcoef_q = '0;
+    assign o_kcoef_sum = '0;
+    assign o_kcoef_diff = '0;
+    assign o_psi = '0;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

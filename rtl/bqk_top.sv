@@ -2,10 +2,12 @@
 module bqk_top
   import bqk_pkg::*;
   import bqk_cdc_pkg::*;
+  import bqk_volterra_pkg::*;
 #(
     parameter int unsigned LANES    = 140,
     parameter bit          LOW_CSPR = 1'b0,
     parameter bit          CDC      = 1'b0,
+    parameter bit          VOLTERRA = 1'b0,
 
     localparam int unsigned RLANES  = rlanes(LANES, LOW_CSPR),
     localparam int unsigned TDATA_W = tdata_w(LANES)
@@ -47,52 +49,73 @@ module bqk_top
   localparam int unsigned FLOOR_INC_W = $clog2(RLANES + 1);
   localparam int unsigned CDC_INDEX_W = $clog2(cdc_n(LANES, CDC_OVERLAP));
 
+  // Behind the compensator the beat terms spread over the whole 80 km
+  // response, which a five-sample kernel cannot model.
+  if (CDC && VOLTERRA) begin : g_option_check
+    $error(
+        "bqk_top: VOLTERRA = 1 needs CDC = 0, the kernel cannot model the beat behind the compensator"
+    );
+  end
+
   // REGISTERS
-  logic                   soft_rst;
-  logic                   apply_tag;
-  cfg_t                   cfg;
-  logic                   apply_done;
-  logic                   tap_wr;
-  logic                   tap_bank;
-  logic [TAP_INDEX_W-1:0] tap_index;
-  logic [ APB_DATA_W-1:0] tap_wdata;
-  logic                   active_bank;
-  logic                   snap_req;
-  logic                   snap_done;
-  logic [TAP_INDEX_W-1:0] snap_index;
-  logic [ APB_DATA_W-1:0] snap_data;
-  logic [ CLIP_INC_W-1:0] clip_count;
-  logic [FLOOR_INC_W-1:0] floor_count;
-  logic                   lost_valid;
-  logic                   drop;
-  logic                   slip_event;
-  logic                   mode_change;
-  logic                   tap_sat;
-  logic [     GAIN_W-1:0] agc_gain;
-  logic [    FIELD_W-1:0] carrier_level;
-  logic [      MSE_W-1:0] mse;
-  logic [           15:0] snr_db;
-  logic [    PHASE_W-1:0] cpr_phase;
-  logic                   dd_mode;
-  logic                   mode_hold;
-  logic [   LMS_Z2_W-1:0] lms_z2;
-  logic [   LMS_Z4_W-1:0] lms_z4;
-  logic                   cdc_coef_wr;
-  logic                   cdc_coef_bank;
-  logic [CDC_INDEX_W-1:0] cdc_coef_index;
-  logic [ CDC_COEF_W-1:0] cdc_coef_wdata_i;
-  logic [ CDC_COEF_W-1:0] cdc_coef_wdata_q;
-  logic                   cdc_coef_rd_bank;
-  logic [CDC_INDEX_W-1:0] cdc_coef_rd_index;
-  logic [ CDC_COEF_W-1:0] cdc_coef_rdata_i;
-  logic [ CDC_COEF_W-1:0] cdc_coef_rdata_q;
-  logic                   cdc_active_bank;
-  logic                   cdc_sat;
+  logic                               soft_rst;
+  logic                               apply_tag;
+  cfg_t                               cfg;
+  logic                               apply_done;
+  logic                               tap_wr;
+  logic                               tap_bank;
+  logic          [   TAP_INDEX_W-1:0] tap_index;
+  logic          [    APB_DATA_W-1:0] tap_wdata;
+  logic                               active_bank;
+  logic                               snap_req;
+  logic                               snap_done;
+  logic          [   TAP_INDEX_W-1:0] snap_index;
+  logic          [    APB_DATA_W-1:0] snap_data;
+  logic          [    CLIP_INC_W-1:0] clip_count;
+  logic          [   FLOOR_INC_W-1:0] floor_count;
+  logic                               lost_valid;
+  logic                               drop;
+  logic                               slip_event;
+  logic                               mode_change;
+  logic                               tap_sat;
+  logic          [        GAIN_W-1:0] agc_gain;
+  logic          [       FIELD_W-1:0] carrier_level;
+  logic          [         MSE_W-1:0] mse;
+  logic          [              15:0] snr_db;
+  logic          [       PHASE_W-1:0] cpr_phase;
+  logic                               dd_mode;
+  logic                               mode_hold;
+  logic                               cm_stage;
+  logic          [      LMS_Z2_W-1:0] lms_z2;
+  logic          [      LMS_Z4_W-1:0] lms_z4;
+  logic                               cdc_coef_wr;
+  logic                               cdc_coef_bank;
+  logic          [   CDC_INDEX_W-1:0] cdc_coef_index;
+  logic          [    CDC_COEF_W-1:0] cdc_coef_wdata_i;
+  logic          [    CDC_COEF_W-1:0] cdc_coef_wdata_q;
+  logic                               cdc_coef_rd_bank;
+  logic          [   CDC_INDEX_W-1:0] cdc_coef_rd_index;
+  logic          [    CDC_COEF_W-1:0] cdc_coef_rdata_i;
+  logic          [    CDC_COEF_W-1:0] cdc_coef_rdata_q;
+  logic                               cdc_active_bank;
+  logic                               cdc_sat;
+  volterra_cfg_t                      vol_cfg;
+  logic                               kernel_wr;
+  logic                               kernel_bank;
+  logic          [KERNEL_INDEX_W-1:0] kernel_index;
+  logic          [    APB_DATA_W-1:0] kernel_wdata;
+  logic                               kernel_rd_bank;
+  logic          [KERNEL_INDEX_W-1:0] kernel_rd_index;
+  logic          [    APB_DATA_W-1:0] kernel_rdata;
+  logic          [KERNEL_INDEX_W-1:0] ksnap_index;
+  logic          [    APB_DATA_W-1:0] ksnap_data;
+  logic                               kernel_sat;
 
   bqk_regs #(
       .LANES   (LANES),
       .LOW_CSPR(LOW_CSPR),
-      .CDC     (CDC)
+      .CDC     (CDC),
+      .VOLTERRA(VOLTERRA)
   ) u_regs (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -132,6 +155,7 @@ module bqk_top
       .i_cpr_phase        (cpr_phase),
       .i_dd_mode          (dd_mode),
       .i_mode_hold        (mode_hold),
+      .i_cm_stage         (cm_stage),
       .i_lms_z2           (lms_z2),
       .i_lms_z4           (lms_z4),
       .o_cdc_coef_wr      (cdc_coef_wr),
@@ -145,6 +169,17 @@ module bqk_top
       .i_cdc_coef_rdata_q (cdc_coef_rdata_q),
       .i_cdc_active_bank  (cdc_active_bank),
       .i_cdc_sat          (cdc_sat),
+      .o_vol_cfg          (vol_cfg),
+      .o_kernel_wr        (kernel_wr),
+      .o_kernel_bank      (kernel_bank),
+      .o_kernel_index     (kernel_index),
+      .o_kernel_wdata     (kernel_wdata),
+      .o_kernel_rd_bank   (kernel_rd_bank),
+      .o_kernel_rd_index  (kernel_rd_index),
+      .i_kernel_rdata     (kernel_rdata),
+      .o_ksnap_index      (ksnap_index),
+      .i_ksnap_data       (ksnap_data),
+      .i_kernel_sat       (kernel_sat),
       .o_irq              (o_irq)
   );
 
@@ -283,14 +318,17 @@ module bqk_top
   );
 
   // FREQUENCY SHIFT
-  logic                           nco_valid;
-  logic                           nco_apply;
-  logic [RLANES-1:0][FIELD_W-1:0] nco_i;
-  logic [RLANES-1:0][FIELD_W-1:0] nco_q;
+  logic                            nco_valid;
+  logic                            nco_apply;
+  logic [ RLANES-1:0][FIELD_W-1:0] nco_i;
+  logic [ RLANES-1:0][FIELD_W-1:0] nco_q;
+  logic [THETA_W-1:0]              nco_theta;
+  logic [ FREQ_W-1:0]              nco_freq;
 
   bqk_nco #(
       .LANES   (RLANES),
-      .LOW_CSPR(LOW_CSPR)
+      .LOW_CSPR(LOW_CSPR),
+      .VOLTERRA(VOLTERRA)
   ) u_nco (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -303,18 +341,23 @@ module bqk_top
       .o_valid   (nco_valid),
       .o_apply   (nco_apply),
       .o_i       (nco_i),
-      .o_q       (nco_q)
+      .o_q       (nco_q),
+      .o_theta   (nco_theta),
+      .o_freq    (nco_freq)
   );
 
   // DECIMATOR
-  logic                          eq_valid;
-  logic                          eq_apply;
-  logic [LANES-1:0][FIELD_W-1:0] eq_i;
-  logic [LANES-1:0][FIELD_W-1:0] eq_q;
+  logic                            eq_valid;
+  logic                            eq_apply;
+  logic [  LANES-1:0][FIELD_W-1:0] eq_i;
+  logic [  LANES-1:0][FIELD_W-1:0] eq_q;
+  logic [THETA_W-1:0]              eq_theta;
+  logic [ FREQ_W-1:0]              eq_freq;
 
   if (LOW_CSPR) begin : gen_decim
     bqk_decim #(
-        .LANES(LANES)
+        .LANES   (LANES),
+        .VOLTERRA(VOLTERRA)
     ) u_decim (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
@@ -323,23 +366,31 @@ module bqk_top
         .i_apply   (nco_apply),
         .i_i       (nco_i),
         .i_q       (nco_q),
+        .i_theta   (nco_theta),
+        .i_freq    (nco_freq),
         .o_valid   (eq_valid),
         .o_apply   (eq_apply),
         .o_i       (eq_i),
-        .o_q       (eq_q)
+        .o_q       (eq_q),
+        .o_theta   (eq_theta),
+        .o_freq    (eq_freq)
     );
   end else begin : gen_no_decim
     assign eq_valid = nco_valid;
     assign eq_apply = nco_apply;
     assign eq_i     = nco_i;
     assign eq_q     = nco_q;
+    assign eq_theta = nco_theta;
+    assign eq_freq  = nco_freq;
   end
 
   // DISPERSION COMPENSATOR
-  logic                          ffe_in_valid;
-  logic                          ffe_in_apply;
-  logic [LANES-1:0][FIELD_W-1:0] ffe_in_i;
-  logic [LANES-1:0][FIELD_W-1:0] ffe_in_q;
+  logic                            ffe_in_valid;
+  logic                            ffe_in_apply;
+  logic [  LANES-1:0][FIELD_W-1:0] ffe_in_i;
+  logic [  LANES-1:0][FIELD_W-1:0] ffe_in_q;
+  logic [THETA_W-1:0]              ffe_in_theta;
+  logic [ FREQ_W-1:0]              ffe_in_freq;
 
   if (CDC) begin : gen_cdc
     bqk_cdc #(
@@ -369,6 +420,15 @@ module bqk_top
         .o_q            (ffe_in_q),
         .o_sat          (cdc_sat)
     );
+
+    // verilator lint_off UNUSEDSIGNAL
+    // A CDC build has no kernel, so the NCO phase goes no further
+    logic unused_phase;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_phase = ^{eq_theta, eq_freq};
+    assign ffe_in_theta = '0;
+    assign ffe_in_freq  = '0;
   end else begin : gen_no_cdc
     // verilator lint_off UNUSEDSIGNAL
     // Nothing takes the coefficient port or the bank select in this build
@@ -382,6 +442,8 @@ module bqk_top
     assign ffe_in_apply = eq_apply;
     assign ffe_in_i = eq_i;
     assign ffe_in_q = eq_q;
+    assign ffe_in_theta = eq_theta;
+    assign ffe_in_freq = eq_freq;
     assign cdc_coef_rdata_i = '0;
     assign cdc_coef_rdata_q = '0;
     assign cdc_active_bank = 1'b0;
@@ -391,56 +453,93 @@ module bqk_top
   // TAP BANK
   localparam int unsigned SYMBOLS = symbols(LANES);
 
-  logic                               upd_valid;
-  logic                               upd_bank;
-  logic [FFE_TAPS-1:0][TAP_ACC_W-1:0] upd_delta_i;
-  logic [FFE_TAPS-1:0][TAP_ACC_W-1:0] upd_delta_q;
-  logic                               shift_valid;
-  logic                               shift_dir;
-  logic [FFE_TAPS-1:0][TAP_ACC_W-1:0] acc_i;
-  logic [FFE_TAPS-1:0][TAP_ACC_W-1:0] acc_q;
-  logic [FFE_TAPS-1:0][    TAP_W-1:0] tap_i;
-  logic [FFE_TAPS-1:0][    TAP_W-1:0] tap_q;
-  logic [FFE_TAPS-1:0][      TAP_W:0] tap_sum;
-  logic [FFE_TAPS-1:0][      TAP_W:0] tap_diff;
-  logic                               tap_p;
-  logic                               tap_swap;
-  logic                               tap_slip;
+  logic                                 upd_valid;
+  logic                                 upd_bank;
+  logic [FFE_TAPS-1:0][  TAP_ACC_W-1:0] upd_delta_i;
+  logic [FFE_TAPS-1:0][  TAP_ACC_W-1:0] upd_delta_q;
+  logic                                 shift_valid;
+  logic                                 shift_dir;
+  logic [FFE_TAPS-1:0][  TAP_ACC_W-1:0] acc_i;
+  logic [FFE_TAPS-1:0][  TAP_ACC_W-1:0] acc_q;
+  logic [FFE_TAPS-1:0][      TAP_W-1:0] tap_i;
+  logic [FFE_TAPS-1:0][      TAP_W-1:0] tap_q;
+  logic [FFE_TAPS-1:0][        TAP_W:0] tap_sum;
+  logic [FFE_TAPS-1:0][        TAP_W:0] tap_diff;
+  logic                                 tap_p;
+  logic                                 tap_swap;
+  logic                                 tap_slip;
+  logic                                 kupd_valid;
+  logic [ V_TERMS-1:0][KCOEF_ACC_W-1:0] kupd_delta_i;
+  logic [ V_TERMS-1:0][KCOEF_ACC_W-1:0] kupd_delta_q;
+  logic [ V_TERMS-1:0][KCOEF_ACC_W-1:0] kacc_i;
+  logic [ V_TERMS-1:0][KCOEF_ACC_W-1:0] kacc_q;
+  logic [   PSI_W-1:0]                  psi_acc;
+  logic [ V_TERMS-1:0][    KCOEF_W-1:0] kcoef_i;
+  logic [ V_TERMS-1:0][    KCOEF_W-1:0] kcoef_q;
+  logic [ V_TERMS-1:0][      KCOEF_W:0] kcoef_sum;
+  logic [ V_TERMS-1:0][      KCOEF_W:0] kcoef_diff;
+  logic [   PSI_W-1:0]                  kpsi;
 
-  bqk_tap_bank u_tap_bank (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_soft_rst   (soft_rst),
-      .i_apply      (ffe_in_apply),
-      .i_cfg        (cfg.ffe),
-      .i_tap_wr     (tap_wr),
-      .i_tap_bank   (tap_bank),
-      .i_tap_index  (tap_index),
-      .i_tap_wdata  (tap_wdata),
-      .i_upd_valid  (upd_valid),
-      .i_upd_bank   (upd_bank),
-      .i_upd_delta_i(upd_delta_i),
-      .i_upd_delta_q(upd_delta_q),
-      .i_shift_valid(shift_valid),
-      .i_shift_dir  (shift_dir),
-      .i_snap_req   (snap_req),
-      .i_snap_index (snap_index),
-      .o_snap_data  (snap_data),
-      .o_snap_done  (snap_done),
-      .o_active_bank(active_bank),
-      .o_tap_sat    (tap_sat),
-      .o_acc_i      (acc_i),
-      .o_acc_q      (acc_q),
-      .o_tap_i      (tap_i),
-      .o_tap_q      (tap_q),
-      .o_tap_sum    (tap_sum),
-      .o_tap_diff   (tap_diff),
-      .o_tap_p      (tap_p),
-      .o_tap_swap   (tap_swap),
-      .o_tap_slip   (tap_slip)
+  bqk_tap_bank #(
+      .VOLTERRA(VOLTERRA)
+  ) u_tap_bank (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_soft_rst       (soft_rst),
+      .i_apply          (ffe_in_apply),
+      .i_cfg            (cfg.ffe),
+      .i_tap_wr         (tap_wr),
+      .i_tap_bank       (tap_bank),
+      .i_tap_index      (tap_index),
+      .i_tap_wdata      (tap_wdata),
+      .i_upd_valid      (upd_valid),
+      .i_upd_bank       (upd_bank),
+      .i_upd_delta_i    (upd_delta_i),
+      .i_upd_delta_q    (upd_delta_q),
+      .i_shift_valid    (shift_valid),
+      .i_shift_dir      (shift_dir),
+      .i_snap_req       (snap_req),
+      .i_snap_index     (snap_index),
+      .o_snap_data      (snap_data),
+      .o_snap_done      (snap_done),
+      .o_active_bank    (active_bank),
+      .o_tap_sat        (tap_sat),
+      .o_acc_i          (acc_i),
+      .o_acc_q          (acc_q),
+      .o_tap_i          (tap_i),
+      .o_tap_q          (tap_q),
+      .o_tap_sum        (tap_sum),
+      .o_tap_diff       (tap_diff),
+      .o_tap_p          (tap_p),
+      .o_tap_swap       (tap_swap),
+      .o_tap_slip       (tap_slip),
+      .i_shift_freq     (ffe_in_freq),
+      .i_kupd_valid     (kupd_valid),
+      .i_kupd_delta_i   (kupd_delta_i),
+      .i_kupd_delta_q   (kupd_delta_q),
+      .i_kernel_wr      (kernel_wr),
+      .i_kernel_bank    (kernel_bank),
+      .i_kernel_index   (kernel_index),
+      .i_kernel_wdata   (kernel_wdata),
+      .i_kernel_rd_bank (kernel_rd_bank),
+      .i_kernel_rd_index(kernel_rd_index),
+      .o_kernel_rdata   (kernel_rdata),
+      .i_ksnap_index    (ksnap_index),
+      .o_ksnap_data     (ksnap_data),
+      .o_kernel_sat     (kernel_sat),
+      .o_kacc_i         (kacc_i),
+      .o_kacc_q         (kacc_q),
+      .o_psi_acc        (psi_acc),
+      .o_kcoef_i        (kcoef_i),
+      .o_kcoef_q        (kcoef_q),
+      .o_kcoef_sum      (kcoef_sum),
+      .o_kcoef_diff     (kcoef_diff),
+      .o_psi            (kpsi)
   );
 
   // FFE
+  logic [ V_LAGS-1:0][MEAN_W-1:0] ffe_mean_i;
+  logic [ V_LAGS-1:0][MEAN_W-1:0] ffe_mean_q;
   logic                           ffe_valid;
   logic                           ffe_apply;
   logic [SYMBOLS-1:0][SOFT_W-1:0] ffe_y_i;
@@ -450,28 +549,39 @@ module bqk_top
   logic                           ffe_p;
 
   bqk_ffe #(
-      .LANES(LANES)
+      .LANES   (LANES),
+      .VOLTERRA(VOLTERRA)
   ) u_ffe (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_soft_rst(soft_rst),
-      .i_valid   (ffe_in_valid),
-      .i_apply   (ffe_in_apply),
-      .i_x_i     (ffe_in_i),
-      .i_x_q     (ffe_in_q),
-      .i_tap_i   (tap_i),
-      .i_tap_sum (tap_sum),
-      .i_tap_diff(tap_diff),
-      .i_tap_p   (tap_p),
-      .i_tap_swap(tap_swap),
-      .i_tap_slip(tap_slip),
-      .o_valid   (ffe_valid),
-      .o_apply   (ffe_apply),
-      .o_y_i     (ffe_y_i),
-      .o_y_q     (ffe_y_q),
-      .o_swap    (ffe_swap),
-      .o_slip    (ffe_slip),
-      .o_p       (ffe_p)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_soft_rst  (soft_rst),
+      .i_valid     (ffe_in_valid),
+      .i_apply     (ffe_in_apply),
+      .i_x_i       (ffe_in_i),
+      .i_x_q       (ffe_in_q),
+      .i_tap_i     (tap_i),
+      .i_tap_sum   (tap_sum),
+      .i_tap_diff  (tap_diff),
+      .i_tap_p     (tap_p),
+      .i_tap_swap  (tap_swap),
+      .i_tap_slip  (tap_slip),
+      .i_theta     (ffe_in_theta),
+      .i_freq      (ffe_in_freq),
+      .i_vol_cfg   (vol_cfg),
+      .i_kcoef_i   (kcoef_i),
+      .i_kcoef_q   (kcoef_q),
+      .i_kcoef_sum (kcoef_sum),
+      .i_kcoef_diff(kcoef_diff),
+      .i_psi       (kpsi),
+      .o_valid     (ffe_valid),
+      .o_apply     (ffe_apply),
+      .o_y_i       (ffe_y_i),
+      .o_y_q       (ffe_y_q),
+      .o_swap      (ffe_swap),
+      .o_slip      (ffe_slip),
+      .o_p         (ffe_p),
+      .o_mean_i    (ffe_mean_i),
+      .o_mean_q    (ffe_mean_q)
   );
 
   // PHASE TRACKER
@@ -523,46 +633,60 @@ module bqk_top
   // verilator lint_on UNUSEDSIGNAL
 
   bqk_lms #(
-      .LANES(LANES)
+      .LANES      (LANES),
+      .FFE_LATENCY(ffe_latency(VOLTERRA)),
+      .VOLTERRA   (VOLTERRA)
   ) u_lms (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_soft_rst   (soft_rst),
-      .i_x_valid    (ffe_in_valid),
-      .i_x_i        (ffe_in_i),
-      .i_x_q        (ffe_in_q),
-      .i_z_valid    (ffe_valid),
-      .i_z_p        (ffe_p),
-      .i_z_i        (ffe_y_i),
-      .i_z_q        (ffe_y_q),
-      .i_valid      (cpr_valid),
-      .i_apply      (cpr_apply),
-      .i_zc_i       (cpr_z_i),
-      .i_zc_q       (cpr_z_q),
-      .i_theta      (cpr_phase),
-      .i_qam64      (cfg.demap.qam64),
-      .i_mse        (mse),
-      .i_cfg        (cfg.lms),
-      .i_active_bank(active_bank),
-      .i_acc_i      (acc_i),
-      .i_acc_q      (acc_q),
-      .i_tap_i      (tap_i),
-      .i_tap_q      (tap_q),
-      .i_tap_p      (tap_p),
-      .o_upd_valid  (upd_valid),
-      .o_upd_bank   (upd_bank),
-      .o_upd_delta_i(upd_delta_i),
-      .o_upd_delta_q(upd_delta_q),
-      .o_shift_valid(shift_valid),
-      .o_shift_dir  (shift_dir),
-      .o_valid      (lms_valid),
-      .o_apply      (lms_apply),
-      .o_dd_mode    (dd_mode),
-      .o_mode_change(mode_change),
-      .o_mode_hold  (mode_hold),
-      .o_slip       (slip_event),
-      .o_z2_mean    (lms_z2),
-      .o_z4_mean    (lms_z4)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_soft_rst    (soft_rst),
+      .i_x_valid     (ffe_in_valid),
+      .i_x_i         (ffe_in_i),
+      .i_x_q         (ffe_in_q),
+      .i_x_theta     (ffe_in_theta),
+      .i_x_freq      (ffe_in_freq),
+      .i_x_mean_i    (ffe_mean_i),
+      .i_x_mean_q    (ffe_mean_q),
+      .i_z_valid     (ffe_valid),
+      .i_z_p         (ffe_p),
+      .i_z_i         (ffe_y_i),
+      .i_z_q         (ffe_y_q),
+      .i_valid       (cpr_valid),
+      .i_apply       (cpr_apply),
+      .i_zc_i        (cpr_z_i),
+      .i_zc_q        (cpr_z_q),
+      .i_theta       (cpr_phase),
+      .i_qam64       (cfg.demap.qam64),
+      .i_mse         (mse),
+      .i_cfg         (cfg.lms),
+      .i_vol_cfg     (vol_cfg),
+      .i_active_bank (active_bank),
+      .i_acc_i       (acc_i),
+      .i_acc_q       (acc_q),
+      .i_tap_i       (tap_i),
+      .i_tap_q       (tap_q),
+      .i_tap_p       (tap_p),
+      .i_kacc_i      (kacc_i),
+      .i_kacc_q      (kacc_q),
+      .i_psi         (psi_acc),
+      .o_upd_valid   (upd_valid),
+      .o_upd_bank    (upd_bank),
+      .o_upd_delta_i (upd_delta_i),
+      .o_upd_delta_q (upd_delta_q),
+      .o_kupd_valid  (kupd_valid),
+      .o_kupd_delta_i(kupd_delta_i),
+      .o_kupd_delta_q(kupd_delta_q),
+      .o_shift_valid (shift_valid),
+      .o_shift_dir   (shift_dir),
+      .o_valid       (lms_valid),
+      .o_apply       (lms_apply),
+      .o_dd_mode     (dd_mode),
+      .o_mode_change (mode_change),
+      .o_mode_hold   (mode_hold),
+      .o_cm_stage    (cm_stage),
+      .o_slip        (slip_event),
+      .o_z2_mean     (lms_z2),
+      .o_z4_mean     (lms_z4)
   );
 
   // MSE AND SNR
@@ -694,6 +818,31 @@ module bqk_top
 
     assert property (disable iff (!i_rst_n) settled_r && (cdc_active_bank != bank_r) |-> tag_r)
     else $error("bqk_top: compensator bank changed without an apply tag");
+  end
+
+  if (VOLTERRA) begin : gen_volterra_checks
+    localparam int unsigned FFE_LATENCY = ffe_latency(VOLTERRA);
+
+    // Tag through the FFE at the kernel build's latency
+    logic [FFE_LATENCY-1:0] ffe_tag_line_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ffe_tag_line_r <= '0;
+      end else begin
+        ffe_tag_line_r <= {ffe_tag_line_r[FFE_LATENCY-2:0], ffe_in_apply};
+      end
+    end
+
+    assert property (disable iff (!i_rst_n) ffe_apply == ffe_tag_line_r[FFE_LATENCY-1])
+    else $error("bqk_top: apply tag not at the FFE latency of the kernel build");
+
+    // The kernel is written only together with the taps
+    assert property (disable iff (!i_rst_n) kupd_valid |-> upd_valid)
+    else $error("bqk_top: kernel update without a tap update");
+  end else begin : gen_no_volterra_checks
+    assert property (disable iff (!i_rst_n) !kupd_valid && !kernel_sat)
+    else $error("bqk_top: kernel active in a build without the kernel");
   end
 `endif
 
