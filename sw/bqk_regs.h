@@ -29,13 +29,18 @@
 #define BQK_LMS_POWER_WINDOW     0x14Cu
 #define BQK_LMS_K16              0x150u
 #define BQK_LMS_K64              0x154u
+#define BQK_LMS_CM64             0x158u
+#define BQK_LMS_MSE64            0x15Cu
 #define BQK_CDC_CTRL             0x160u  /* CDC builds only */
+#define BQK_KERNEL_CTRL          0x170u  /* VOLTERRA builds only */
 #define BQK_TAP_INDEX            0x200u
 #define BQK_TAP_WDATA            0x204u
 #define BQK_SNAP_INDEX           0x210u
 #define BQK_SNAP_DATA            0x214u
 #define BQK_CDC_INDEX            0x230u  /* CDC builds only */
 #define BQK_CDC_DATA             0x234u  /* CDC builds only */
+#define BQK_KERNEL_INDEX         0x240u  /* VOLTERRA builds only */
+#define BQK_KERNEL_DATA          0x244u  /* VOLTERRA builds only */
 #define BQK_CLIP_COUNT           0x300u
 #define BQK_FLOOR_COUNT          0x304u
 #define BQK_LOST_VALID_COUNT     0x308u
@@ -64,8 +69,11 @@
 #define BQK_MSE_CTRL_RESET       0x00000006u
 #define BQK_LMS_POWER_WINDOW_RESET 0x00008028u
 #define BQK_LMS_K16_RESET        0x01920188u
-#define BQK_LMS_K64_RESET        0x017A0176u
+#define BQK_LMS_K64_RESET        0x017A016Bu
+#define BQK_LMS_CM64_RESET       0x0000016Cu
+#define BQK_LMS_MSE64_RESET      0x20001456u
 #define BQK_CDC_CTRL_RESET       0x00000000u
+#define BQK_KERNEL_CTRL_RESET    0x00010008u
 #define BQK_AGC_GAIN_RESET       0x00000100u
 #define BQK_MSE_RESET            0x0000FFFFu
 
@@ -82,6 +90,8 @@
 #define BQK_BUILD_LOW_CSPR_MASK  0x00010000u
 #define BQK_BUILD_CDC_SHIFT      17u
 #define BQK_BUILD_CDC_MASK       0x00020000u
+#define BQK_BUILD_VOLTERRA_SHIFT 18u
+#define BQK_BUILD_VOLTERRA_MASK  0x00040000u
 
 /* CTRL */
 #define BQK_CTRL_SOFT_RST_SHIFT  0u
@@ -110,6 +120,10 @@
 #define BQK_STATUS_CDC_BANK_MASK      0x00000020u
 #define BQK_STATUS_MODE_HOLD_SHIFT    6u
 #define BQK_STATUS_MODE_HOLD_MASK     0x00000040u
+#define BQK_STATUS_CM_STAGE_SHIFT     7u
+#define BQK_STATUS_CM_STAGE_MASK      0x00000080u
+#define BQK_STATUS_KERNEL_SAT_SHIFT   8u  /* VOLTERRA builds only, sticky */
+#define BQK_STATUS_KERNEL_SAT_MASK    0x00000100u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define BQK_IRQ_LOST_VALID_SHIFT      0u
@@ -128,7 +142,9 @@
 #define BQK_IRQ_APPLY_IGNORED_MASK    0x00000040u
 #define BQK_IRQ_CDC_SAT_SHIFT         7u  /* CDC builds only */
 #define BQK_IRQ_CDC_SAT_MASK          0x00000080u
-#define BQK_IRQ_ALL_MASK              0x000000FFu  /* bit 7 reads 0 without CDC */
+#define BQK_IRQ_KERNEL_SAT_SHIFT      8u  /* VOLTERRA builds only */
+#define BQK_IRQ_KERNEL_SAT_MASK       0x00000100u
+#define BQK_IRQ_ALL_MASK              0x000001FFu  /* bit 7 reads 0 without CDC, bit 8 without VOLTERRA */
 
 /* AGC_CTRL and CARRIER_CTRL share one layout */
 #define BQK_LOOP_FREEZE_SHIFT         0u
@@ -199,6 +215,16 @@
 #define BQK_LMS_K_EXIT_SHIFT          16u
 #define BQK_LMS_K_EXIT_MASK           0x03FF0000u
 
+/* LMS_CM64, K threshold between the 64-QAM RD stages, unsigned 2.8 */
+#define BQK_LMS_CM64_STAGE_SHIFT      0u
+#define BQK_LMS_CM64_STAGE_MASK       0x000003FFu
+
+/* LMS_MSE64, MSE thresholds of 64-QAM blocks */
+#define BQK_LMS_MSE64_ENTER_SHIFT     0u
+#define BQK_LMS_MSE64_ENTER_MASK      0x0000FFFFu
+#define BQK_LMS_MSE64_EXIT_SHIFT      16u
+#define BQK_LMS_MSE64_EXIT_MASK       0xFFFF0000u
+
 /* LMS_Z2 and LMS_Z4, running means, formats in the LMS notes */
 #define BQK_LMS_Z2_SHIFT              0u
 #define BQK_LMS_Z2_MASK               0x00FFFFFFu
@@ -264,6 +290,32 @@
 #define BQK_CDC_DATA_Q_MASK           0x0FFF0000u
 #define BQK_CDC_COEF_ONE              0x400u
 #define BQK_CDC_OVERLAP               48u  /* CDC_N is the power of two at or above LANES + 48 */
+
+/* KERNEL_CTRL */
+#define BQK_KERNEL_CTRL_STEP_SHIFT    0u
+#define BQK_KERNEL_CTRL_STEP_MASK     0x0000001Fu
+#define BQK_KERNEL_CTRL_FREEZE_SHIFT  8u
+#define BQK_KERNEL_CTRL_FREEZE_MASK   0x00000100u
+#define BQK_KERNEL_CTRL_ENABLE_SHIFT  16u
+#define BQK_KERNEL_CTRL_ENABLE_MASK   0x00010000u
+
+/* KERNEL_INDEX, INDEX 0 to 14 a coefficient in term order, 15 the kernel phase */
+#define BQK_KERNEL_INDEX_INDEX_SHIFT  0u
+#define BQK_KERNEL_INDEX_INDEX_MASK   0x0000000Fu
+#define BQK_KERNEL_INDEX_BANK_SHIFT   8u
+#define BQK_KERNEL_INDEX_BANK_MASK    0x00000100u
+#define BQK_KERNEL_TERMS              15u
+#define BQK_KERNEL_INDEX_PSI          15u
+
+/* KERNEL_DATA, coefficient signed 6.10 (0x0400 is 1.0), or the kernel phase in 2^-32 turn */
+#define BQK_KERNEL_DATA_I_SHIFT       0u
+#define BQK_KERNEL_DATA_I_MASK        0x0000FFFFu
+#define BQK_KERNEL_DATA_Q_SHIFT       16u
+#define BQK_KERNEL_DATA_Q_MASK        0xFFFF0000u
+
+/* SNAP_INDEX of the kernel snapshot, coefficient n at 32 + n, the kernel phase at 47 */
+#define BQK_SNAP_INDEX_KERNEL         32u
+#define BQK_SNAP_INDEX_PSI            47u
 
 /* SNR_DB, signed 8.8 */
 #define BQK_SNR_DB_SHIFT              0u
