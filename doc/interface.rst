@@ -31,6 +31,10 @@ Parameters
    * - ``CDC``
      - 0 (default) or 1
      - 1 adds the dispersion compensator ahead of the FFE, in either build
+   * - ``VOLTERRA``
+     - 0 (default) or 1
+     - 1 adds the second-order Volterra kernel beside the FFE, in either
+       build; needs ``CDC = 0``
 
 Derived values are ``SYMBOLS = LANES/2``, ``RLANES = LANES`` (2-sps) or
 ``2·LANES`` (low-CSPR), ``ERR_SYMBOLS = LANES/14`` and
@@ -51,8 +55,8 @@ Derived values are ``SYMBOLS = LANES/2``, ``RLANES = LANES`` (2-sps) or
      - 256
      - 58
 
-A build with ``CDC = 0`` has exactly the ports, registers, latency and
-output bits of the build without the option.
+A build with ``CDC = 0`` and ``VOLTERRA = 0`` has exactly the ports,
+registers, latency and output bits of the build without the options.
 
 Ports
 -----
@@ -288,6 +292,10 @@ Resets
    * - LMS mode hold (``STATUS.MODE_HOLD``)
      - cleared
      - cleared
+   * - LMS 64-QAM stage flag (``STATUS.CM_STAGE`` in 64-QAM
+       radius-directed mode)
+     - constant-modulus stage
+     - constant-modulus stage
    * - LMS hold after a soft reset
      - none, ``i_rst_n`` also clears a hold that a soft reset in the same
        cycle would start
@@ -300,6 +308,13 @@ Resets
    * - tap snapshot
      - cleared
      - kept
+   * - kernel coefficients and ``ψ`` of both tap banks (``VOLTERRA = 1``)
+     - zero
+     - kept, no update or guard shift in any cycle of the soft reset
+   * - running means of the kernel's lag products (``VOLTERRA = 1``)
+     - cleared, loaded again from the first counted block (Volterra kernel
+       notes)
+     - cleared, loaded again from the first counted block
    * - both coefficient banks of the compensator, ``CDC_CTRL`` and the bank
        in use (``CDC = 1``)
      - every bin ``1 + 0j`` (I = 0x400, Q = 0), bank 0
@@ -385,15 +400,20 @@ When requests meet on one register or resource the outcome is:
        tagged block starts a mode hold of one short span, during which
        only a power below ``LMS_POWER_WINDOW.LOW`` changes the mode
    * - apply during a mode hold (``STATUS.MODE_HOLD`` set) that changes
-       ``LMS_MSE_ENTER``, ``LMS_MSE_EXIT``, ``LMS_POWER_WINDOW``,
-       ``LMS_K16`` or ``LMS_K64``
+       ``LMS_MSE_ENTER``, ``LMS_MSE_EXIT``, ``LMS_MSE64``,
+       ``LMS_POWER_WINDOW``, ``LMS_K16``, ``LMS_K64`` or ``LMS_CM64``
      - the hold goes on, neither restarted nor cleared. The new values are
        used from the tagged block, by the MSE and ``K`` once the hold has
        ended
    * - apply that changes ``DEMAP_CTRL.QAM64``, during a mode hold or not
      - a hold goes on, neither restarted nor cleared. The LMS running means
        restart from the tagged block with the spans of the new order, so
-       ``K`` takes no decision until they are filled again
+       ``K`` takes no decision until they are filled again. The 64-QAM
+       radius-directed stage restarts in the constant-modulus stage
+   * - ``LMS_CM64.STAGE`` written on either side of ``LMS_K64.ENTER``
+     - stored as written. Decision-directed mode is entered only from the
+       nearest-ring stage, so with ``STAGE`` below ``ENTER`` the entry
+       needs the short-span ``K`` below ``STAGE`` first
    * - ``GUARD_CTRL.THRESH`` written below 48 (0.75 sample)
      - stored as 48
    * - ``GUARD_CTRL.HOLDOFF`` written below ``D_LMS``
@@ -464,7 +484,7 @@ reserved.
      - ``BUILD``
      - RO
      - build
-     - [15:0] ``LANES``, [16] ``LOW_CSPR``, [17] ``CDC``
+     - [15:0] ``LANES``, [16] ``LOW_CSPR``, [17] ``CDC``, [18] ``VOLTERRA``
    * - 0x008
      - ``CTRL``
      - RW
@@ -482,7 +502,12 @@ reserved.
      - [0] ``APPLY_BUSY``, [1] ``SNAP_BUSY``, [2] ``DD_MODE``,
        [3] ``SOFT_RST``, [4] ``ACTIVE_BANK``, [5] ``CDC_BANK``, the
        coefficient bank in use (0 when ``CDC = 0``), [6] ``MODE_HOLD``,
-       the LMS mode hold is running, so the MSE and ``K`` change no mode
+       the LMS mode hold is running, so the MSE and ``K`` change no mode,
+       [7] ``CM_STAGE``, the LMS adapts in the 64-QAM constant-modulus
+       stage of radius-directed mode (0 in the nearest-ring stage, in
+       decision-directed mode and in 16-QAM),
+       [8] ``KERNEL_SAT``, sticky, set when a kernel coefficient saturated,
+       cleared only by ``i_rst_n`` (0 when ``VOLTERRA = 0``)
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
@@ -490,13 +515,14 @@ reserved.
      - [0] ``LOST_VALID``, [1] ``DROP``, [2] ``SLIP``, [3] ``SNAP_DONE``,
        [4] ``TAP_SAT``, [5] ``MODE_CHANGE``, [6] ``APPLY_IGNORED``,
        [7] ``CDC_SAT``, set when an H product of a valid block saturated
-       (never set when ``CDC = 0``)
+       (never set when ``CDC = 0``), [8] ``KERNEL_SAT``, set when a kernel
+       update saturated (never set when ``VOLTERRA = 0``)
    * - 0x018
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [7:0] one enable per ``IRQ_STATUS`` bit, bit 7 reads 0 when
-       ``CDC = 0``
+     - [8:0] one enable per ``IRQ_STATUS`` bit, bit 7 reads 0 when
+       ``CDC = 0`` and bit 8 when ``VOLTERRA = 0``
    * - 0x100
      - ``AGC_CTRL``
      - SH
@@ -554,13 +580,13 @@ reserved.
      - SH
      - 0x1456
      - [15:0] running MSE below which the LMS may enter decision-directed
-       mode (reset value -11 dB)
+       mode in 16-QAM (reset value -11 dB)
    * - 0x138
      - ``LMS_MSE_EXIT``
      - SH
      - 0x2000
      - [15:0] running MSE above which it returns to radius-directed mode
-       (reset value -9 dB)
+       in 16-QAM (reset value -9 dB)
    * - 0x13C
      - ``GUARD_CTRL``
      - SH
@@ -606,14 +632,37 @@ reserved.
    * - 0x154
      - ``LMS_K64``
      - SH
-     - 0x017A0176
+     - 0x017A016B
      - the same for 64-QAM; the thresholds of the QAM order that a block
        was equalized with apply to its mode update
+   * - 0x158
+     - ``LMS_CM64``
+     - SH
+     - 0x16C
+     - [9:0] ``STAGE``, threshold of the short-span ``K`` between the two
+       stages of radius-directed mode in 64-QAM, unsigned 2.8. The LMS
+       moves from the constant-modulus stage to the nearest-ring stage
+       while ``K`` is below ``STAGE`` and back while it is above, outside
+       a mode hold, and enters decision-directed mode only from the
+       nearest-ring stage (LMS notes, 64-QAM stages)
+   * - 0x15C
+     - ``LMS_MSE64``
+     - SH
+     - 0x20001456
+     - [15:0] ``ENTER``, [31:16] ``EXIT``, the running MSE thresholds of
+       ``LMS_MSE_ENTER`` and ``LMS_MSE_EXIT`` for 64-QAM blocks (reset
+       values -11 dB and -9 dB)
    * - 0x160
      - ``CDC_CTRL``
      - SH
      - 0
      - [0] ``BANK_SEL``, the coefficient bank in use (``CDC = 1`` only)
+   * - 0x170
+     - ``KERNEL_CTRL``
+     - SH
+     - 0x10008
+     - [4:0] ``STEP``, the kernel step exponent ``kv`` (6 to 16), [8]
+       ``FREEZE``, [16] ``ENABLE`` (``VOLTERRA = 1`` only)
    * - 0x200
      - ``TAP_INDEX``
      - RW
@@ -629,13 +678,16 @@ reserved.
      - ``SNAP_INDEX``
      - RW
      - 0
-     - [4:0] index into the snapshot, as ``TAP_INDEX``
+     - [4:0] index into the snapshot, as ``TAP_INDEX``; [5:0] when
+       ``VOLTERRA = 1``, where 32 to 46 are the kernel coefficients and 47
+       is ``ψ``
    * - 0x214
      - ``SNAP_DATA``
      - RO
      - 0
-     - snapshot entry ``SNAP_INDEX`` in the ``TAP_WDATA`` format, zero when
-       ``SNAP_INDEX`` is above 25
+     - snapshot entry ``SNAP_INDEX`` in the ``TAP_WDATA`` format (the
+       ``KERNEL_DATA`` format from 32 on), zero when ``SNAP_INDEX`` is 26 to
+       31 or above 47
    * - 0x230
      - ``CDC_INDEX``
      - RW
@@ -649,6 +701,22 @@ reserved.
      - [11:0] I, [27:16] Q of coefficient ``INDEX`` of bank ``BANK``, signed
        2.10 (0x400 is 1.0). A write loads it, a read returns it, and every
        accepted access then increments ``INDEX`` (``CDC = 1`` only)
+   * - 0x240
+     - ``KERNEL_INDEX``
+     - RW
+     - 0
+     - [3:0] ``INDEX``, 0 to 14 a kernel coefficient, 15 the kernel phase
+       ``ψ``, [8] ``BANK``, the tap bank that ``KERNEL_DATA`` reads and
+       writes (``VOLTERRA = 1`` only)
+   * - 0x244
+     - ``KERNEL_DATA``
+     - RW
+     - 0
+     - for ``INDEX`` 0 to 14, [15:0] I and [31:16] Q of the coefficient,
+       signed 6.10 (0x0400 is 1.0); for 15, [31:0] ``ψ``, unsigned
+       fraction of a turn times 2^32. A write loads the entry of bank
+       ``BANK``, a read returns it, and every accepted access then
+       increments ``INDEX`` (``VOLTERRA = 1`` only)
    * - 0x300
      - ``CLIP_COUNT``
      - RO
@@ -839,3 +907,119 @@ soft reset swaps the bank as usual.
 The latency from the ADC port to ``o_tdata`` and the time ``APPLY_BUSY``
 stays set are longer by the compensator. Both figures for each CDC build are
 in the design notes, section Latency.
+
+Volterra kernel builds
+----------------------
+
+A build with ``VOLTERRA = 1`` adds a second-order kernel beside the FFE.
+For every symbol it forms the 15 products ``x[c+a]·conj(x[c+b])``,
+``-2 <= a <= b <= 2``, around the sample ``c`` under the centre tap,
+subtracts from each a running mean of its lag, weights them with 15 complex
+coefficients, rotates the sum by the phasor the NCO applied to sample ``c``
+(turned by the kernel phase ``ψ``) and adds it to the FFE sum before the
+soft symbol is rounded. The arithmetic, term order, widths and timing are
+in the Volterra kernel notes. Ports are those of the build without the
+kernel. ``VOLTERRA = 1`` needs ``CDC = 0``, and a build with both set stops
+at elaboration with an error.
+
+The kernel adds three cycles to the FFE. The latency from the ADC port to
+``o_tdata`` and the time ``APPLY_BUSY`` stays set are three cycles longer
+than in the same build without the kernel, and the LMS loop delay
+``D_LMS`` is 20 blocks, so ``GUARD_CTRL.HOLDOFF`` is stored as at least 20.
+The figures are in the Volterra kernel notes, section Loop delay and
+latency. The 2-sps build with the kernel keeps the 64-cycle limit.
+
+``KERNEL_CTRL.ENABLE`` turns the kernel on. While it is clear for a block,
+the block's soft symbols are those of the FFE alone and the kernel does not
+adapt from it. The kernel adapts in the LMS engine from the same errors as
+the taps, with its own step ``2^-STEP``, only in decision-directed mode.
+``KERNEL_CTRL.FREEZE`` suppresses the kernel's writes alone, and
+``LMS_CTRL.FREEZE`` suppresses those of the taps and the kernel. Leakage
+(``LMS_CTRL.LEAK_SHIFT``) applies to both. ``ENABLE`` takes effect at the
+FFE on the tagged block, and ``STEP`` and ``FREEZE`` in the update
+computed from the tagged block.
+
+Kernel bank access
+~~~~~~~~~~~~~~~~~~
+
+Each tap bank also holds 15 kernel coefficients and the kernel phase
+``ψ``. They swap with ``FFE_CTRL.BANK_SEL`` together with the taps and
+``p``, move with the taps on a guard shift, and reset to zero with
+``i_rst_n``, so a VOLTERRA build starts as the linear receiver. A soft
+reset keeps them.
+
+Firmware writes ``KERNEL_INDEX`` with the first entry and the bank, then
+accesses ``KERNEL_DATA`` once per entry. Entries 0 to 14 are the
+coefficients in the term order of the kernel notes, and entry 15 is ``ψ``.
+Each accepted ``KERNEL_DATA`` write or read increments ``INDEX``, wrapping
+from 15 to 0 with ``BANK`` unchanged, so 16 writes load a whole kernel. A
+write merges its strobed bytes into the entry's current image and loads
+it. A coefficient accumulator is loaded with the 16-bit I and Q in its most
+significant bits and zero below, as a tap. A read returns the entry of bank
+``BANK`` as it stands at the start of the cycle, in the same format, from
+either bank at any time. A write to the active bank (``KERNEL_INDEX.BANK``
+equal to ``STATUS.ACTIVE_BANK``) or any write while ``APPLY_BUSY`` is set
+ends with ``o_pslverr``, changes nothing and does not increment ``INDEX``.
+
+``CMD.SNAPSHOT`` also copies the active bank's kernel and ``ψ`` at the same
+block boundary as the taps. ``SNAP_INDEX`` 32 to 46 select coefficients 0
+to 14 and 47 selects ``ψ``, in the ``KERNEL_DATA`` format.
+
+A kernel update whose exact sum leaves the accumulator range saturates and
+sets ``STATUS.KERNEL_SAT`` and ``IRQ_STATUS.KERNEL_SAT``.
+
+Events that meet on the kernel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tap bank handles the events of one cycle in a fixed order, and the
+kernel and ``ψ`` follow the taps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in one cycle
+     - Outcome
+   * - apply that swaps the banks, with a guard shift or a kernel update
+     - the swap wins: the other bank's taps, ``p``, kernel and ``ψ`` become
+       active, and the shift and both updates are discarded
+   * - guard shift with a kernel update
+     - the shift wins: the kernel moves, ``ψ`` steps by ``s·F`` and the
+       update is discarded
+   * - apply that changes ``KERNEL_CTRL`` with a swap, shift or update
+     - independent: ``ENABLE`` is used from the tagged block at the FFE with
+       the kernel that block sees, ``STEP`` and ``FREEZE`` from the update
+       of the tagged block
+   * - ``KERNEL_DATA`` write to the inactive bank with a guard shift or a
+       kernel update
+     - independent, the write changes the inactive bank and the shift or
+       update the active one. A write never meets a swap, because writes
+       are refused while ``APPLY_BUSY`` is set
+   * - ``KERNEL_DATA`` read of the active bank in the cycle of an update or
+       a shift
+     - returns the value before the cycle's events
+   * - snapshot with a swap or a guard shift
+     - the snapshot shows the kernel and ``ψ`` after the swap or shift
+
+Gradients in flight at a swap or a shift are discarded for the kernel as for
+the taps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``KERNEL_DATA`` write to the active bank, or any ``KERNEL_DATA``
+       write while ``APPLY_BUSY`` is set
+     - refused with ``o_pslverr``, no entry changes and
+       ``KERNEL_INDEX.INDEX`` does not increment
+   * - ``KERNEL_DATA`` read, also of the active bank or while
+       ``APPLY_BUSY`` is set
+     - completes without an error and ``KERNEL_INDEX.INDEX`` increments
+   * - ``KERNEL_CTRL.STEP`` written outside 6 to 16
+     - stored clamped to 6 or 16
+   * - ``SNAP_INDEX`` written with bit 5 set in a build with
+       ``VOLTERRA = 0``
+     - bit 5 is stored as 0
+   * - ``KERNEL_CTRL``, ``KERNEL_INDEX`` or ``KERNEL_DATA`` accessed in a
+       build with ``VOLTERRA = 0``
+     - unmapped, ends with ``o_pslverr`` and read data zero

@@ -144,6 +144,11 @@ output except ``o_shift_valid`` is a register.
      - 1
      - 1 while the mode hold runs (``H`` not 0), shown as
        ``STATUS.MODE_HOLD``
+   * - ``o_cm_stage``
+     - out
+     - 1
+     - 1 while the engine adapts in the 64-QAM constant-modulus stage,
+       shown as ``STATUS.CM_STAGE`` (see 64-QAM stages)
    * - ``o_slip``
      - out
      - 1
@@ -304,7 +309,9 @@ midpoints). For error symbol ``j_i`` with ``s = a² + b²``:
 * ``e_i = sat12(rnd_{7+Q}(a·r))``, ``e_q = sat12(rnd_{7+Q}(b·r))``
 
 This is ``e = z(max(R²·P̄/Es - |z|², -0.8·P̄) - φ + (Es - P̄)/8)·2^-Q``
-with ``P̄`` the mean output power ``Pr``. The factor ``2^-Q`` only keeps the
+with ``P̄`` the mean output power ``Pr``. It is the error of every 16-QAM RD
+block and of the nearest-ring stage of 64-QAM. A 64-QAM block in the
+constant-modulus stage uses one ring instead (see 64-QAM stages). The factor ``2^-Q`` only keeps the
 error in 12 bits, and the rest of the per-format constant is in the gain
 table below. ``ρ_min``, like the scaled rings, is formed once per block.
 
@@ -352,7 +359,9 @@ block ``u - 4``. Both resets clear ``φ`` and both accumulators to 0. For
 the error symbols ``j_i`` of the block (the same ``a``, ``b``, ``s``,
 ``R²_s``, ``ρ_min`` as above, with the block's own ``Pr``):
 
-* ``ρ_i``, the clamped ring error as above
+* ``ρ_i``, the clamped ring error as above, with the one ring of the
+  constant-modulus stage when the block's order is 64-QAM and the stage flag
+  ``S`` as held in cycle ``c`` is 1, in either mode (see 64-QAM stages)
 * ``t_i = min((s + 2^10) >> 11, 4095)``, as in Block power
 * ``N = Σ_i ρ_i·t_i`` (exact, signed, ``30 + clog2(ERR_SYMBOLS)`` bits)
 * ``D = Σ_i t_i`` (exact, unsigned, ``12 + clog2(ERR_SYMBOLS)`` bits)
@@ -505,6 +514,12 @@ Reciprocal and gain
    * - RD, 64-QAM, ``b = 1``
      - 2731
      - same with ``α = 3.5``
+   * - RD, 64-QAM constant-modulus stage, ``b = 0``
+     - 780
+     - ``1024·B·2^6·α/(4·Es)`` with ``α = 1``, ``Es = 42``
+   * - RD, 64-QAM constant-modulus stage, ``b = 1``
+     - 1560
+     - same with ``α = 2``
 
 ``B = 2`` is the loop gain constant (see Stability). ``M`` is rounded half
 up, 12 bits, and ``F`` is 14 bits unsigned (at most 11,379). ``b`` is the
@@ -521,7 +536,8 @@ With ``k`` the step exponent of the block and ``Z = G·F``:
 
 * ``k`` is ``STEP_K`` (6 to 16) in DD mode and ``max(STEP_K, 9) + NE`` in
   RD mode, with ``NE = max(0, round(log2(70/LANES)))`` (0 at 140 lanes, 2 at
-  14 lanes)
+  14 lanes), and ``max(STEP_K, 9) + NE - 2`` for a block in the 64-QAM
+  constant-modulus stage
 * ``R = L + k - 17`` (4 to 32)
 * ``g = (Z + 2^(R-1)) >> R``
 * ``l = 0`` when ``LEAK_SHIFT = 0``, otherwise ``l = rnd_LS(A)`` with
@@ -572,9 +588,9 @@ Settings
 The apply tag is taken with the block on ``i_zc``. Settings take effect for
 the tagged block and every later block:
 
-* ``FORCE_MODE``, ``LMS_MSE_ENTER``, ``LMS_MSE_EXIT``,
-  ``LMS_POWER_WINDOW``, ``LMS_K16`` and ``LMS_K64`` in the mode update made
-  from the tagged block
+* ``FORCE_MODE``, ``LMS_MSE_ENTER``, ``LMS_MSE_EXIT``, ``LMS_MSE64``,
+  ``LMS_POWER_WINDOW``, ``LMS_K16``, ``LMS_K64`` and ``LMS_CM64`` in the
+  mode and stage update made from the tagged block
 * ``DEMAP_CTRL.QAM64`` (``i_qam64``) for the errors of the tagged block
 * ``STEP_K``, ``FREEZE`` and ``LEAK_SHIFT`` in the update computed from the
   tagged block
@@ -589,8 +605,9 @@ the pending set may change before the tagged update reaches the port.
 After ``i_rst_n`` the settings are the register reset values (``STEP_K =
 10``, ``FREEZE = 0``, ``FORCE_MODE = 0``, ``GUARD_EN = 0``, ``LEAK_SHIFT =
 0``, ``ENTER = 0x1456``, ``EXIT = 0x2000``, ``LOW = 0x28``, ``HIGH = 0x80``,
-``LMS_K16 = 0x01920188``, ``LMS_K64 = 0x017A0176``, ``THRESH = 64``,
-``HOLDOFF = 32``). A soft reset keeps them.
+``LMS_K16 = 0x01920188``, ``LMS_K64 = 0x017A016B``, ``LMS_CM64 = 0x16C``,
+``LMS_MSE64 = 0x20001456``, ``THRESH = 64``, ``HOLDOFF = 32``). A soft reset
+keeps them.
 
 Mode switch
 -----------
@@ -750,13 +767,17 @@ cycle, or when it is the tagged block of an apply that changes
 ``FORCE_MODE`` from forced to automatic:
 
 * ``FORCE_MODE = 1`` gives RD and ``FORCE_MODE = 2`` gives DD
-* otherwise, RD goes to DD when the block is not held, ``i_mse < ENTER``,
-  the short-span K is below the K ``ENTER`` threshold and the power is
-  inside the window
+* otherwise, RD goes to DD when the block is not held, it is not in the
+  64-QAM constant-modulus stage, ``i_mse < ENTER``, the short-span K is
+  below the K ``ENTER`` threshold and the power is inside the window
 * and DD goes to RD when the power is below the window, held or not, or,
   when the block is not held, when ``i_mse > EXIT`` or both the long-span K
   is above the K ``EXIT`` threshold and the short-span K is above the K
   ``ENTER`` threshold (all comparisons as written, the MSE ones strict)
+
+The MSE thresholds ``ENTER`` and ``EXIT`` are ``LMS_MSE_ENTER`` and
+``LMS_MSE_EXIT`` for a 16-QAM block and the fields of ``LMS_MSE64`` for a
+64-QAM block.
 
 Forcing overrides the automatic rule. On return to automatic the mode is
 kept, and the tagged block starts a hold. ``o_dd_mode`` shows the new mode
@@ -793,6 +814,8 @@ after every automatic change and every return to automatic. ``H`` is
   MSE and ``K`` read)
 * the tagged block of a return to automatic loads ``H = 2^NS`` the same
   way, valid or not
+* a valid block that changes the 64-QAM stage by ``K`` loads ``H = 2^NS``,
+  forced or automatic (see 64-QAM stages)
 * otherwise a valid block with ``H`` not 0 gives ``H ← H - 1``, forced
   blocks included
 
@@ -995,8 +1018,8 @@ We chose the new values from these observations:
   lowest of those DD states and 0.06 above the converged low-CSPR link. In
   a run with ``α = 4`` a lower entry (1.508) did not lift the reset-tap
   row.
-* ``LMS_K64`` is ``0x017A0176`` (1.461 and 1.477), chosen on 64-QAM links
-  (see 64-QAM thresholds).
+* ``LMS_K64`` is ``0x017A016B`` (1.418 and 1.477), chosen on 64-QAM links
+  (see 64-QAM thresholds and 64-QAM stages).
 * The RD gain ``α`` of 2 below ``K`` of 1.547 and 3.5 above (see
   Normalization). With 1 and 1.25, in runs with the clip at 2.4·Es, the
   starts with much ISI stayed in RD mode or entered DD mode early and
@@ -1118,7 +1141,8 @@ We chose these values:
 * ``ENTER = 0x176`` (1.461) and ``EXIT = 0x17A`` (1.477), about half way
   between the healthy links and the false state in standard deviations of
   each span. The exit lies just above the entry, and leaving on ``K`` needs
-  both.
+  both. The study of the 64-QAM stages later lowered ``ENTER`` to ``0x16B``
+  (1.418), and the gaps of the table are those of 0x176.
 
 The 14-lane gaps under five belong to the false state of the low-CSPR build
 (``K`` of 1.494 to 1.511). Its output power has fallen to 0.49 to 0.60 of
@@ -1220,6 +1244,221 @@ only to 1.56, and the false state, whose output power has fallen below the
 window after 3,000 blocks in forced DD mode, is left by the power test 50
 (2-sps) and 62 (low-CSPR) blocks after the return to automatic (``make
 test``, ``qam64_14`` and ``qam64_lowcspr_14``).
+
+The rows and gaps above were run before the 64-QAM stages, with the
+nearest-ring stage alone and ``LMS_K64.ENTER = 0x176``. ``make lms-startup``
+now runs its 64-QAM rows with the stages and the present reset values.
+
+64-QAM stages
+~~~~~~~~~~~~~
+
+In 64-QAM, RD mode has two stages. The nine rings of 64-QAM lie too close
+for nearest-ring errors until the output SNR is well above what a start
+reaches, so the engine first adapts with a constant-modulus error, whose
+single ring needs no decision, and takes the nearest-ring error only once
+the output is clean enough. A stage flag ``S`` (one register, 1 for the
+constant-modulus stage and 0 for the nearest-ring stage) selects the error
+of a 64-QAM RD block. 16-QAM blocks ignore ``S``, so every 16-QAM error,
+mode and hold is the same as without it.
+
+A block is a constant-modulus block when its QAM order (see Mode of a
+block) is 64-QAM, its mode is RD and ``S`` as held in the cycle it is on
+``i_zc`` is 1. Its errors use the one ring ``R²_c = 58``, which is
+``E|s|⁴/Es`` of 64-QAM, scaled by the output power like the other rings,
+with the floor and the ring offset as in Radius-directed error, and a
+common-scale term of twice the weight. For error symbol ``j_i`` with
+``s = a² + b²`` and the block's ``Pr``, ``ρ_min`` and ``φ``:
+
+* ``R²_s = (Pr·5656 + 2^11) >> 12`` for every symbol (5656 is
+  ``round(4096·58/42)``, the constant of the 64-QAM ring 58)
+* ``ρ = max((R²_s - s + 64) >> 7, -ρ_min)`` (signed 18 bits, LSB 2^-7).
+  ``s`` and ``Pr`` are at most 2^23, so ``ρ`` is at most 90,496 and needs
+  no upper clamp.
+* ``c_c = (42·2^14 - Pr) >> 9`` (signed, LSB 2^-7)
+* ``r = sat14(ρ + c_c - φ)``
+* ``e_i = sat12(rnd_13(a·r))``, ``e_q = sat12(rnd_13(b·r))``
+
+This is ``e = z(max(58·P̄/42 - |z|², -0.8·P̄) - φ + (42 - P̄)/4)·2^-6``.
+The shift of 13 (``Q = 6``) keeps the larger constant-modulus errors out of
+the 12-bit clamp. The gain table gives ``M`` of 780 (``b = 0``) and 1560
+(``b = 1``) for these blocks, and their step is four times the RD step (see
+Update), so the loop gain is ``α = 1`` and ``α = 2`` against ``Es``. The
+ring-offset sums of a 64-QAM block take the ring error of this stage
+whenever ``S`` as held is 1, in either mode.
+
+The stage changes only in the cycle of a valid block on ``i_zc``, and only
+for the next block, in the same cycle as the mode. Both resets set
+``S = 1``. For the block on ``i_zc`` in cycle ``c``:
+
+* ``S`` is set to 1 when the block changes the mode from DD to RD, by any
+  test or by forcing
+* ``S`` is set to 1 by the tagged block of an apply that changes
+  ``DEMAP_CTRL.QAM64``, and by the tagged block of a return from a forced
+  mode to automatic, valid or not
+* otherwise, when the block is valid, its mode is RD before and after its
+  update (forced RD included), its order is 64-QAM, it is not held (see
+  Switch rule) and the running means held in cycle ``c - 2`` belong to
+  64-QAM (``O = 1``), ``S`` goes from 1 to 0 when the short-span K is below
+  ``STAGE`` and from 0 to 1 when the short-span K is above ``STAGE``
+  (``LMS_CM64.STAGE`` of the block's settings, unsigned 2.8, compared as in
+  K comparisons, so an unfilled short span takes no stage decision)
+
+A change of ``S`` by ``K`` loads the mode hold ``H = 2^NS`` with ``NS`` of
+64-QAM, like an automatic mode change. It raises no ``o_mode_change`` and
+is not counted in ``MODE_CHANGE_COUNT``. A
+return to automatic and a mode change load the hold by their own rules, and
+an order change loads none. Because a held block makes no stage change and
+DD mode needs ``S = 0``, the engine spends at least one short span in the
+nearest-ring stage before it enters DD mode. ``O = 1`` keeps the stale
+16-QAM means that the tagged block of an order change and the two blocks
+after it still read (see K comparisons) from moving the stage.
+
+``o_cm_stage`` is the register ``S ∧ Q64 ∧ ¬DD``, where ``Q64`` is the QAM
+order of the last tag taken on ``i_zc`` and ``DD`` the mode, all as updated
+in the cycle of the block, so it changes in the cycle after that block like
+``o_dd_mode``. It reads 0 after ``i_rst_n``, because the order resets to
+16-QAM.
+
+We chose the error, the steps and the thresholds of the stages with the
+140-lane model on the three links of 64-QAM thresholds, with every other
+setting at its reset value (``make cma-startup``, which runs
+``dv/model/cma_startup.py`` in under ten minutes). The starts are those of
+64-QAM thresholds. Results after 8,000 blocks (12,000 from reset), gain and
+MSE against the sent symbols over the last 100 blocks, with the first row
+of each link as the reference of the 16-QAM study (DD mode over all of the
+last 100 blocks, gain within 0.5 dB, MSE no more than 1 dB above):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Start
+     - DD from block (mode changes, stage changes)
+     - Gain, MSE (dB), K
+     - Result
+   * - 40 km, 2-sps
+     - float taps
+     - 182 (1, 1)
+     - 0.954, -16.64, 1.412
+     - pass
+   * - 40 km, 2-sps
+     - reset
+     - 7,478 (1, 9)
+     - 0.934, -15.23, 1.426
+     - fails, MSE +1.40 dB
+   * - 40 km, 2-sps
+     - preload
+     - 251 (1, 5)
+     - 0.954, -16.46, 1.414
+     - pass
+   * - 40 km, 2-sps
+     - false state
+     - 1,000 (2, 1)
+     - 0.950, -16.16, 1.416
+     - pass
+   * - 40 km, low-CSPR
+     - float taps
+     - 247 (1, 3)
+     - 0.960, -16.77, 1.409
+     - pass
+   * - 40 km, low-CSPR
+     - reset
+     - 4,318 (1, 5)
+     - 0.950, -16.13, 1.408
+     - pass
+   * - 40 km, low-CSPR
+     - preload
+     - 633 (1, 5)
+     - 0.944, -15.71, 1.414
+     - fails, MSE +1.06 dB
+   * - 40 km, low-CSPR
+     - false state
+     - 1,000 (2, 5)
+     - 0.947, -16.05, 1.414
+     - pass
+   * - 2 km, 2-sps
+     - float taps
+     - 180 (1, 1)
+     - 0.975, -18.33, 1.400
+     - pass
+   * - 2 km, 2-sps
+     - reset
+     - 6,718 (1, 11)
+     - 0.953, -17.03, 1.413
+     - fails, MSE +1.29 dB
+   * - 2 km, 2-sps
+     - preload
+     - 182 (1, 1)
+     - 0.975, -18.34, 1.400
+     - pass
+   * - 2 km, 2-sps
+     - false state
+     - 2,834 (1, 5)
+     - 0.965, -17.88, 1.402
+     - pass
+
+Every start ends held in DD mode with the gain within 0.25 dB of the first
+row, where the nearest-ring stage alone left the reset starts and the false
+states 5.1 to 7.0 dB high with the gain 0.6 to 1.5 dB low. The reset starts
+of the 2-sps build still end 1.40 dB (40 km) and 1.29 dB (2 km) above the
+first row. The front end at its reset settings needs about 1,500 blocks to
+settle, the output starts at 0.02 to 0.09 of ``Es``, and the
+constant-modulus stage takes about 6,000 blocks to bring ``K`` near 1.42,
+so DD mode has too few blocks left to remove the rest. Run on to 20,000
+blocks (a second draw of each link), the reset starts were 0.49 to 1.54 dB
+above the first row at 12,000 blocks, 0.26 to 0.60 dB at 16,000 and at most
+0.42 dB at 20,000, held in DD mode at each mark, so the 140-lane reset tests
+run 20,000 blocks. The low-CSPR preload ends 1.06 dB high (3.5 dB with the
+nearest-ring stage alone).
+
+At 14 lanes the reset starts of the same symbols (120,000 blocks, split
+from the 140-lane input) fall short. The low-CSPR link ends held in DD mode
+at a gain of 0.957 and -16.60 dB and passes, but the 2-sps 40 km and 2 km
+links are not held in DD mode over the last 1,000 blocks and end at -12.02
+and -13.59 dB, 4.6 and 4.7 dB above the first rows at 140 lanes. Each of the
+three changes mode 14 to 21 times, the first entries after 516 blocks, while
+the front end's transient still reads a low ``K``, and each such entry is
+left by the power test.
+
+The runs that set the choices, all on the reset starts:
+
+* One ring at ``E|s|⁴/Es`` scaled by the output power, with the floor and
+  the offset of the RD error, so the ring term stays neutral in gain and
+  the common-scale term alone sets it.
+* ``Q = 6``. With ``Q = 4`` the large constant-modulus errors of the outer
+  symbols hit the 12-bit clamp once the output power rose above about
+  1.3·Es, the clamped errors lost their inward pull, and the power ran to
+  2·Es on the 40 km link.
+* A common-scale weight of 1/4. With 1/8 the stage settled at 0.63 to 0.75
+  of ``Es`` on the 2 km link, because the offset of a block of ten error
+  symbols is a ratio whose mean lies below the weighted mean, and DD mode,
+  entered at a gain of 0.82, settled about 7 dB above the first row. A
+  weight that doubled for every halving of the power below ``Es`` stalled
+  the 40 km link at ``K`` of 1.8.
+* ``α = 1`` below the bin edge and 2 above it, with the step four times the
+  RD step. ``α = 1.75`` below the edge stalled the 40 km link at ``K`` of
+  1.85 for 12,000 blocks.
+* ``LMS_K64.ENTER = 0x16B`` (1.418), about 15.5 dB of output SNR. With
+  1.461, DD mode was entered at 10 to 12 dB and settled at a gain of 0.8
+  and -9 to -12 dB. In forced DD mode from the float taps with random taps
+  added, 64-QAM DD adaptation recovered from -14 dB within about 4,000
+  blocks on both 2-sps links, and from -12 dB on the 40 km link only. With
+  1.430 the 40 km and 2 km reset starts ended 1.1 and 0.4 dB higher. The
+  healthy links read 1.400 to 1.412, 0.7 to 2.1 standard deviations of the
+  short span below ``ENTER`` at 140 lanes, so an entry waits for a low
+  reading, and the float-taps rows entered after 180 to 247 blocks.
+* ``LMS_CM64.STAGE = 0x16C`` (1.422). 0x170 and 0x176 left the 40 km
+  reset start 0.4 and 1.5 dB higher. 0x168 (1.406) ended the reset starts
+  0.1 to 0.3 dB lower but lies below the ``K`` of the healthy links, which
+  would then seldom reach the nearest-ring stage, and it was not run
+  further. With 0x16C a healthy link's short-span ``K`` crosses ``STAGE``
+  now and then, so forced RD mode changes stage up to 123 times in 8,000
+  blocks, each change one hold apart.
+* ``LMS_MSE64`` keeps the 16-QAM reset values. The 64-QAM running MSE folds
+  onto cells whose own variance is -18 dB of ``Es``, so it read -18.2 to
+  -19.3 dB over the last blocks of every row above, whatever the output
+  MSE, and -17.4 to -17.9 dB in the stalled DD states of the nearest-ring
+  stage. No MSE threshold separates them.
 
 Tap guard
 ---------
@@ -1508,6 +1747,54 @@ rose 1.15 dB and 0.86 dB, with the gain within 0.5 dB. With RD mode
 limited to 2^-8 it rose 1.5 dB and 1.4 dB. The rise comes from the RD fixed
 point, which is not the least-squares one, and from the gradient noise of
 the RD error, not from a growing mode.
+
+The constant-modulus stage of 64-QAM has its own stiffness. We computed it
+the same way for its error as specified (the ring 58 scaled by the output
+power, the floor, the offset of the same block, the output held at ``Es``)
+at 14 to 40 dB SNR and Gaussian ISI of -40 to +10 dB (``make
+cma-startup``). Its gain mode has ``h = 2·P̄/(4·Es)``, twice that of the
+RD error, because the common-scale weight is 1/4:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``K``
+     - Largest ``h`` (ISI, independent)
+     - ``h`` (gain)
+     - K bin, ``α``
+     - Largest gain against DD (ISI, gain)
+   * - 1.36 to 1.547
+     - 0.52, 0.51
+     - 0.50
+     - 0, 1
+     - 0.52, 0.50
+   * - 1.547 to 1.602
+     - 0.05, 0.23
+     - 0.50
+     - 0, 1
+     - 0.23, 0.50
+   * - 1.602 and above
+     - 0.00, 0.03
+     - 0.50
+     - 1, 2
+     - 0.06, 1.00
+
+So the stage is no stiffer than the DD loop of the same step. Its step is
+four times the RD step and its ``M`` a quarter of ``1024·B·2^6·α/Es``, so
+its loop gain is that of ``α`` at the RD step, never faster than 2^-9. When
+a link converges through the bin edge with the lag of the long span,
+``α = 2`` can meet ``h = 0.52``, 1.04 times the DD gain, 0.085 of the
+limit at 2^-9.
+
+Forced RD mode from the floating-point taps over 8,000 blocks at 140 lanes
+on the 64-QAM links (``make cma-startup``) passes through both stages (35
+to 134 constant-modulus blocks, 1 to 7 stage changes). At ``k = 10`` the
+output MSE stayed within 0.59 dB (40 km, 2-sps), 0.85 dB (40 km,
+low-CSPR) and 0.69 dB (2 km) of its first 100 blocks, and at ``k = 6``
+(run at 2^-9) within 0.96, 1.14 and 1.10 dB, with the gain within 0.11 dB.
+With the taps frozen the same windows rose 0.35, 0.58 and 0.57 dB, so the
+two rows above 1 dB, which the study counts as failures, rise about
+0.55 dB over the frozen taps.
 
 Convergence at ``k = 10``: a single in-band mode with an excess of ``X``
 times the steady-state MSE would fall to the 1 dB target in

@@ -11,9 +11,9 @@ in ``bqk_regs_shadow`` and the counters in ``bqk_regs_counters``.
 Unit boundary
 -------------
 
-Parameters are ``LANES``, ``LOW_CSPR`` and ``CDC``. ``D_LMS`` (the LMS loop
-delay in blocks, the lower limit of ``GUARD_CTRL.HOLDOFF``, 17) comes from
-``bqk_pkg``. We use ``CLIP_INC_W = clog2(LANES+1)`` and
+Parameters are ``LANES``, ``LOW_CSPR``, ``CDC`` and ``VOLTERRA``. ``D_LMS``
+(the LMS loop delay in blocks, the lower limit of ``GUARD_CTRL.HOLDOFF``) is
+17, or 20 when ``VOLTERRA = 1``, from ``d_lms`` of ``bqk_volterra_pkg``. We use ``CLIP_INC_W = clog2(LANES+1)`` and
 ``FLOOR_INC_W = clog2(RLANES+1)``, which are 4 and 4 at 14 lanes and 8 and 8
 at 140 lanes in the 2-sps build. The coefficient port uses
 ``CDC_INDEX_W = log2(CDC_N)`` (6 at 14 lanes, 8 at 140 lanes) and
@@ -447,6 +447,31 @@ the write in cycle ``A+1``. The compensator changes the bank in use only in
 the cycle after the apply tag enters it, which happens while ``APPLY_BUSY``
 is set, and a write is refused then.
 
+Kernel bank access
+------------------
+
+This section applies when ``VOLTERRA = 1``. ``KERNEL_INDEX`` holds ``INDEX``
+(4 bits) and ``BANK`` and drives ``o_kernel_rd_bank`` and
+``o_kernel_rd_index``. The tap bank returns the entry on ``i_kernel_rdata``
+from its registers in the same cycle, and a ``KERNEL_DATA`` read returns it.
+A ``KERNEL_DATA`` write in cycle ``A`` is accepted when ``KERNEL_INDEX.BANK``
+differs from ``i_active_bank`` and ``APPLY_BUSY`` is clear. It merges the
+strobed bytes into ``i_kernel_rdata`` and drives ``o_kernel_wr`` high in cycle
+``A+1`` with ``o_kernel_bank``, ``o_kernel_index`` and the merged word. Every
+accepted access increments ``INDEX`` at the edge that ends cycle ``A``,
+wrapping from 15 to 0. A refused write ends with ``o_pslverr`` and changes
+neither the bank nor ``INDEX``. The active bank changes only with a swap,
+which needs ``APPLY_BUSY``, so it cannot change between the check and the
+write.
+
+``i_kernel_sat`` sets ``IRQ_STATUS.KERNEL_SAT`` and ``STATUS.KERNEL_SAT``.
+The status bit is a flop that only ``i_rst_n`` clears. ``SNAP_INDEX`` has six
+bits in this build, and ``SNAP_DATA`` returns ``i_ksnap_data`` for 32 to 47,
+with ``o_ksnap_index`` the low four bits. ``KERNEL_CTRL`` is a shadow like
+the others, and its pending copy leaves on ``o_vol_cfg``. When
+``VOLTERRA = 0`` the three registers are unmapped, the port outputs are zero
+and ``IRQ_STATUS`` and ``IRQ_ENABLE`` have eight bits.
+
 Snapshot
 --------
 
@@ -496,14 +521,15 @@ Interrupts
 
 The sources of ``IRQ_STATUS`` are, bit by bit: ``i_lost_valid``, ``i_drop``,
 ``i_slip``, ``i_snap_done`` while ``SNAP_BUSY`` is set, ``i_tap_sat``,
-``i_mode_change``, an ignored APPLY and ``i_cdc_sat``. Bit 7 is masked out of
-``IRQ_STATUS`` and ``IRQ_ENABLE`` when ``CDC = 0``, so it can never be set
-there. At the edge that ends cycle ``c`` each bit becomes
+``i_mode_change``, an ignored APPLY, ``i_cdc_sat`` and ``i_kernel_sat``. Bit
+7 is masked out of ``IRQ_STATUS`` and ``IRQ_ENABLE`` when ``CDC = 0`` and bit
+8 when ``VOLTERRA = 0``, so they can never be set there. Each byte of the
+written data acts only with its strobe. At the edge that ends cycle ``c`` each bit becomes
 
 ``status = (status & ~clear) | source``
 
 where ``clear`` is the written data of a W1C write to ``IRQ_STATUS`` in cycle
-``c`` with ``i_pstrb[0]`` high, and ``source`` is the source in cycle ``c``.
+``c``, byte by byte with its strobe, and ``source`` is the source in cycle ``c``.
 A source therefore wins over a clear in the same cycle. ``o_irq`` is a flop
 loaded from the next values of ``IRQ_STATUS`` and ``IRQ_ENABLE``, so in every
 cycle ``o_irq`` equals ``|(IRQ_STATUS & IRQ_ENABLE)`` of the same cycle.
