@@ -59,8 +59,11 @@ class LmsConfig:
     guard_holdoff: int = 32
     k16_enter: int = 0x188  # thresholds of K, unsigned 2.8
     k16_exit: int = 0x192
-    k64_enter: int = 0x176
+    k64_enter: int = 0x16B
     k64_exit: int = 0x17A
+    cm64_stage: int = 0x16C  # K of the 64-QAM stage change, unsigned 2.8
+    mse64_enter: int = 0x1456  # MSE thresholds of 64-QAM blocks
+    mse64_exit: int = 0x2000
 
 
 @dataclass
@@ -138,6 +141,11 @@ def lms_recip_table():
 LMS_RECIP = lms_recip_table()
 LMS_GAIN_DD = 2048
 LMS_GAIN_RD = ((1638, 2867), (1560, 2731))  # order, K bin
+LMS_GAIN_CM = (780, 1560)  # 64-QAM constant-modulus stage by K bin, alpha 1 and 2
+LMS_CM_RING = 5656  # E|s|^4/Es of 64-QAM (58) over Es, times 4096
+LMS_CM_SHIFT = 6  # Q of the constant-modulus stage, whose ring errors are larger
+LMS_CM_COMMON_SHIFT = 9  # weight 1/4 of the common-scale term
+LMS_CM_STEP = 2  # the constant-modulus step is 4 times the RD step
 LMS_RD_SHIFT = (2, 4)
 LMS_COMMON_SHIFT = 10  # weight 1/8 of the common-scale term, LSB 2^-7
 LMS_RD_STEP_MIN = 9  # largest RD step 2^-9
@@ -235,15 +243,19 @@ def tap_words(acc):
     return np.asarray(acc, dtype=np.int64) >> (TAP_ACC_W - TAP_W)
 
 
-def ffe_block(ext_i, ext_q, tap_c, tap_d, p, symbols):
+def ffe_block(ext_i, ext_q, tap_c, tap_d, p, symbols, kernel=None):
     """Soft symbols of one block; ext holds the 24 samples before the block
-    followed by the block."""
+    followed by the block. ``kernel`` is the rotated kernel output K of a
+    VOLTERRA build, added ahead of the rounding."""
     j = np.arange(symbols)[:, None]
     t = np.arange(TAPS)[None, :]
     index = 2 * j + p - t + 24
     a, b = ext_i[index], ext_q[index]
     re = np.sum(tap_c[None, :] * a - tap_d[None, :] * b, axis=1)
     im = np.sum(tap_c[None, :] * b + tap_d[None, :] * a, axis=1)
+    if kernel is not None:
+        re = re + kernel[0]
+        im = im + kernel[1]
     return saturate((re + 32) >> 6, SOFT_W), saturate((im + 32) >> 6, SOFT_W)
 
 
@@ -360,8 +372,11 @@ LMS_RING_C = tuple(ring_constants(LMS_RINGS[order], LMS_ES[order]) for order in 
 LMS_MID_C = tuple(ring_constants(LMS_MIDS[order], LMS_ES[order]) for order in (0, 1))
 
 
-def nearest_ring(s, qam64, power_n):
-    """Nearest ring of every symbol, LSB 2^-14; the rings scale with the block power."""
+def nearest_ring(s, qam64, power_n, cm=0):
+    """Nearest ring of every symbol, LSB 2^-14; the rings scale with the block power.
+    The constant-modulus stage of 64-QAM has the one ring E|s|^4/Es."""
+    if cm and qam64:
+        return np.full(np.shape(s), (power_n * LMS_CM_RING + 2048) >> 12, dtype=np.int64)
     rings = [(power_n * c + 2048) >> 12 for c in LMS_RING_C[qam64]]
     mids = [(power_n * c + 2048) >> 12 for c in LMS_MID_C[qam64]]
     ring = np.full(s.shape, rings[0], dtype=np.int64)
@@ -370,18 +385,18 @@ def nearest_ring(s, qam64, power_n):
     return ring
 
 
-def ring_error(s, qam64, power_n):
+def ring_error(s, qam64, power_n, cm=0):
     """Nearest-ring error, LSB 2^-7, clipped below at a fraction of the block power."""
-    rho = (nearest_ring(s, qam64, power_n) - s + 64) >> 7
+    rho = (nearest_ring(s, qam64, power_n, cm) - s + 64) >> 7
     rho = np.maximum(rho, -((power_n * LMS_RING_FLOOR + (1 << 18)) >> 19))
     return np.minimum(rho, (1 << 17) - 1)
 
 
-def ring_sums(a, b, qam64, power_n):
-    """Sums of the nearest-ring errors weighted by |z|^2 and of the weights."""
+def ring_sums(a, b, qam64, power_n, cm=0):
+    """Sums of the ring errors weighted by |z|^2 and of the weights."""
     s = a * a + b * b
     t = square_word(s)
-    return int(np.sum(ring_error(s, qam64, power_n) * t)), int(np.sum(t))
+    return int(np.sum(ring_error(s, qam64, power_n, cm) * t)), int(np.sum(t))
 
 
 def ring_offset(n, d):
@@ -393,11 +408,12 @@ def ring_offset(n, d):
     return int(saturate((n * LMS_RECIP[index] + (1 << (11 + lead))) >> (12 + lead), 18))
 
 
-def lms_rd_error(a, b, qam64, power_n, offset=0):
+def lms_rd_error(a, b, qam64, power_n, offset=0, cm=0):
     s = a * a + b * b
-    common = ((LMS_ES[qam64] << 14) - power_n) >> LMS_COMMON_SHIFT
-    r = saturate(ring_error(s, qam64, power_n) + common - offset, 14)
-    shift = 7 + LMS_RD_SHIFT[qam64]
+    common_shift = LMS_CM_COMMON_SHIFT if cm and qam64 else LMS_COMMON_SHIFT
+    common = ((LMS_ES[qam64] << 14) - power_n) >> common_shift
+    r = saturate(ring_error(s, qam64, power_n, cm) + common - offset, 14)
+    shift = 7 + (LMS_CM_SHIFT if cm and qam64 else LMS_RD_SHIFT[qam64])
     e_i = saturate((a * r + (1 << (shift - 1))) >> shift, SOFT_W)
     e_q = saturate((b * r + (1 << (shift - 1))) >> shift, SOFT_W)
     return e_i, e_q
@@ -457,10 +473,10 @@ def guard_direction(tap_c, tap_d, thresh):
     return 0
 
 
-def clamp_lms(config):
+def clamp_lms(config, d_lms=D_LMS):
     config = replace(config)
     config.step_k = min(max(config.step_k, 6), 16)
-    config.guard_holdoff = max(config.guard_holdoff, D_LMS)
+    config.guard_holdoff = max(config.guard_holdoff, d_lms)
     return config
 
 
@@ -618,6 +634,7 @@ class LmsOut:
     z2_mean: int = 0
     z4_mean: int = 0
     mode_hold: int = 0
+    cm_stage: int = 0
 
 
 @dataclass
@@ -647,10 +664,13 @@ class Equalizer:
 
     KEEP = 64  # cycles of history kept
 
-    def __init__(self, lanes):
+    def __init__(self, lanes, kernel=None):
         self.lanes = lanes
         self.symbols = lanes // 2
         self.err_symbols = lanes // 14
+        self.kernel = kernel  # Volterra kernel of a VOLTERRA build
+        self.ffe_latency = kernel.ffe_latency if kernel else FFE_LATENCY
+        self.d_lms = kernel.d_lms if kernel else D_LMS
         self.hist = -(-24 // lanes)
         self.recip = (2 ** 17 + self.symbols) // (2 * self.symbols)
         self.spans = {order: (span_shift(LONG_SPAN, self.symbols) + order * E64,
@@ -678,12 +698,15 @@ class Equalizer:
         self.ms = {}
         self.mode_log = {}
         self.hold_log = {}  # cycle: H as held
+        self.stage_log = {}  # cycle: constant-modulus stage flag as held
+        self.stage_changes = []  # (cycle, new flag) of every stage change by K
         self.means_log = {}  # cycle: (A2L, A4L, A2S, A4S), loaded, order, fill count as held
         self.offset_loads = {}
         self.statistics = {"updates": 0, "shifts": 0, "slips": 0, "mode_changes": 0,
                            "saturations": 0, "swaps": 0, "dd_blocks": 0, "rd_blocks": 0,
                            "frozen": 0, "suppressed": 0, "held": 0, "cancelled": 0, "upper_rail": 0,
-                           "lower_rail": 0, "mse_k_changes": 0, "mode_held_blocks": 0}
+                           "lower_rail": 0, "mse_k_changes": 0, "mode_held_blocks": 0,
+                           "stage_changes": 0, "cm_blocks": 0}
         self.statistics.update({f"{reason}_changes": 0 for reason in MODE_REASONS})
         self.events = []  # (cycle, text) of notable events
         self.mode_reasons = []  # (cycle, reason) of every mode change
@@ -707,6 +730,7 @@ class Equalizer:
         self.running_loaded = False
         self._clear_means()
         self.mode_hold = 0
+        self.cm_stage = 1  # 64-QAM RD mode starts in the constant-modulus stage
         self.ring_offset = 0
         self.ring_sums = [0, 0]
         self.ring_power = 0
@@ -719,7 +743,7 @@ class Equalizer:
             self.mse_active = MseConfig()
             self.mse_qam64 = 0
             self.demap_active = DemapConfig()
-            self.lms_active = clamp_lms(LmsConfig())
+            self.lms_active = clamp_lms(LmsConfig(), self.d_lms)
             self.lms_qam64 = 0
             self.flag_swap = 0
             self.flag_slip = 0
@@ -813,11 +837,14 @@ class Equalizer:
         if cur.lms.upd_valid:
             update = {"bank": cur.lms.upd_bank, "delta_i": cur.lms.upd_delta_i,
                       "delta_q": cur.lms.upd_delta_q}
+        start = self.bank.active
         events = self.bank.step(cyc.rst_n, cyc.x_apply, pending.ffe.bank_sel, shift,
                                 update, cyc.tap_write, cyc.snap_req, cyc.soft_rst)
         self.bank_events[c] = events
         view = self.bank.view()
         self.views[c] = view
+        if self.kernel is not None:
+            self.kernel.bank_step(c, cyc.rst_n, events, start, view.active)
         if events["swap"]:
             self.statistics["swaps"] += 1
             self.events.append((c, f"bank swap to {view.active}"))
@@ -845,10 +872,15 @@ class Equalizer:
         block = {"candidate": candidate, "apply": int(bool(cyc.x_apply) and not hard),
                  "p": view.p, "bank": view.active, "swap": events["swap"],
                  "slip": events["slip"], "y_i": None, "y_q": None}
+        kernel = None
+        if self.kernel is not None:
+            kernel = self.kernel.ffe_block(self, c, view, candidate, block["apply"], any_reset,
+                                           hard)
         if candidate:
             ext_i, ext_q = self.extended(c)
             block["y_i"], block["y_q"] = ffe_block(ext_i, ext_q, tap_words(view.acc_i),
-                                                   tap_words(view.acc_q), view.p, self.symbols)
+                                                   tap_words(view.acc_q), view.p, self.symbols,
+                                                   kernel)
         self.ffe_blocks[c] = block
 
         # LMS ERROR COUNTER
@@ -903,6 +935,8 @@ class Equalizer:
             self.ring_offset = ring_offset(*self.ring_sums)
         if any_reset:
             self._reset_state(hard)
+            if self.kernel is not None:
+                self.kernel.reset_edge(any_reset, hard)
         if hard:
             self.bank_events[c] = {"swap": 0, "shift": 0, "slip": 0, "sat": 0, "update": 0,
                                    "snap": 0}
@@ -970,15 +1004,19 @@ class Equalizer:
         before = self.lms_active
         order_change = False
         if zc.apply:
-            self.lms_active = clamp_lms(pending.lms)
+            self.lms_active = clamp_lms(pending.lms, self.d_lms)
+            if self.kernel is not None:
+                self.kernel.take_settings()
             order_change = pending.demap.qam64 != self.lms_qam64
             self.lms_qam64 = pending.demap.qam64
         settings = self.lms_active
         automatic = settings.force_mode not in (FORCE_RD, FORCE_DD)
         returning = bool(zc.apply) and automatic and before.force_mode in (FORCE_RD, FORCE_DD)
         mode = self.mode
+        cm = self.cm_stage
         self.mode_log[c] = mode
         self.hold_log[c] = self.mode_hold
+        self.stage_log[c] = cm
         self.means_log[c] = (tuple(self.means), self.means_loaded, self.means_order, self.fill)
         self.mode_change = 0
         held = self.mode_hold != 0 or returning
@@ -987,6 +1025,7 @@ class Equalizer:
         # The order change clears the means in the tagged cycle, valid or not
         if order_change:
             self._clear_means()
+        stage_restart = order_change or returning
         if zc.valid and not any_reset:
             u = zc.block
             self.zc_blocks += 1
@@ -997,14 +1036,16 @@ class Equalizer:
             power_r = self.ring_power >> self.ring_shift
             long_k, short_k = self.k_view(c - MEANS_DELAY)
             k_bin = int(long_k.at_least(LMS_K_BIN[zc.qam64]))
+            block_cm = int(cm and zc.qam64)
             self.statistics["dd_blocks" if mode else "rd_blocks"] += 1
+            self.statistics["cm_blocks"] += int(block_cm and not mode)
             self.statistics["mode_held_blocks"] += int(held)
-            self.gradients[u] = self._gradient(u, zc, mode, settings, c, power_r, k_bin)
+            self.gradients[u] = self._gradient(u, zc, mode, settings, c, power_r, k_bin, block_cm)
             self.gradients[u]["held"] = int(self.reset_hold != 0)
             if u in self.ms:
                 j = 7 * np.arange(self.err_symbols) + self.ms[u]
                 self.offset_loads[c + self.offset_delay] = (
-                    c, ring_sums(zc.y_i[j], zc.y_q[j], zc.qam64, power_r))
+                    c, ring_sums(zc.y_i[j], zc.y_q[j], zc.qam64, power_r, block_cm))
 
             # Window test on W before this block's own update
             es = LMS_ES[zc.qam64]
@@ -1013,8 +1054,10 @@ class Equalizer:
                       and self.running <= (settings.power_high * es << 12))
             if zc.qam64:
                 k_enter, k_exit = settings.k64_enter, settings.k64_exit
+                mse_enter, mse_exit = settings.mse64_enter, settings.mse64_exit
             else:
                 k_enter, k_exit = settings.k16_enter, settings.k16_exit
+                mse_enter, mse_exit = settings.mse_enter, settings.mse_exit
 
             # SWITCH RULE
             reason = "forced"
@@ -1025,10 +1068,10 @@ class Equalizer:
             elif mode == 0:
                 # An entry passes all three tests and is logged under the MSE
                 reason = "mse"
-                new_mode = int(not held and cur.mse.mse < settings.mse_enter
+                new_mode = int(not held and not block_cm and cur.mse.mse < mse_enter
                                and short_k.below(k_enter) and inside)
             else:
-                leave_mse = not held and cur.mse.mse > settings.mse_exit
+                leave_mse = not held and cur.mse.mse > mse_exit
                 leave_k = not held and long_k.above(k_exit) and short_k.above(k_enter)
                 reason = "power" if below else "mse" if leave_mse else "k"
                 new_mode = int(not (below or leave_mse or leave_k))
@@ -1056,13 +1099,35 @@ class Equalizer:
             if self.reset_hold:
                 self.reset_hold -= 1
 
+            # RADIUS-DIRECTED STAGE
+            # A 64-QAM RD block that keeps its mode, forced or automatic,
+            # changes the stage by the short-span K outside a hold. Means
+            # still of 16-QAM after an order change take no decision.
+            held_means = self.means_log.get(c - MEANS_DELAY)
+            means_qam64 = held_means is not None and held_means[2] == 1
+            new_cm = cm
+            if new_mode == 0 and mode == 1 or stage_restart:
+                new_cm = 1
+            elif new_mode == 0 and mode == 0 and zc.qam64 and means_qam64 and not held:
+                if cm and short_k.below(settings.cm64_stage):
+                    new_cm = 0
+                elif not cm and short_k.above(settings.cm64_stage):
+                    new_cm = 1
+            stage_change = new_mode == mode and not stage_restart and new_cm != cm
+
             # MODE HOLD
             if new_mode != mode and automatic:
                 self.mode_hold = hold_load
-            elif returning:
+            elif returning or stage_change:
                 self.mode_hold = hold_load
             elif self.mode_hold:
                 self.mode_hold -= 1
+
+            self.cm_stage = new_cm
+            if stage_change:
+                self.statistics["stage_changes"] += 1
+                self.stage_changes.append((c, new_cm))
+                self.events.append((c, f"LMS stage {'CM' if new_cm else 'ring'} by K"))
 
             if new_mode != mode:
                 self.mode = new_mode
@@ -1073,8 +1138,11 @@ class Equalizer:
                 self.mode_reasons.append((c, reason))
                 self.change_blocks[c] = self.zc_blocks
                 self.events.append((c, f"LMS mode {'DD' if new_mode else 'RD'} by {reason}"))
-        elif returning:
-            self.mode_hold = hold_load
+        else:
+            if returning:
+                self.mode_hold = hold_load
+            if stage_restart:
+                self.cm_stage = 1
 
     def mse_k_gaps(self):
         """Valid blocks from each automatic change to the next one by the
@@ -1089,7 +1157,7 @@ class Equalizer:
                 last = block
         return gaps
 
-    def _gradient(self, u, zc, mode, settings, c, power_n, k_bin):
+    def _gradient(self, u, zc, mode, settings, c, power_n, k_bin, cm=0):
         ffe = self.ffe_blocks.get(u)
         result = {"valid": 0, "block": u}
         if ffe is None or not ffe["candidate"] or u not in self.ms:
@@ -1101,24 +1169,35 @@ class Equalizer:
         if mode:
             e_i, e_q = lms_dd_error(a, b, zc.z_i[j], zc.z_q[j], zc.theta, qam64)
         else:
-            e_i, e_q = lms_rd_error(a, b, qam64, power_n, self.ring_offset)
+            e_i, e_q = lms_rd_error(a, b, qam64, power_n, self.ring_offset, cm)
         ext_i, ext_q = self.extended(u)
         index = 2 * j[:, None] + ffe["p"] - np.arange(TAPS)[None, :] + 24
         xi, xq = ext_i[index], ext_q[index]
         g_i = np.sum(e_i[:, None] * xi + e_q[:, None] * xq, axis=0)
         g_q = np.sum(e_q[:, None] * xi - e_i[:, None] * xq, axis=0)
 
-        power, loaded = self.power_log.get(u + D_LMS - 10, (0, False))
+        power, loaded = self.power_log.get(u + self.d_lms - 10, (0, False))
         power_n = self.err_symbols * max(power, 1 << 15)
         lead = power_n.bit_length() - 1
         index_r = (power_n >> (lead - 6)) - 64
-        gain = LMS_GAIN_DD if mode else LMS_GAIN_RD[qam64][k_bin]
+        if mode:
+            gain = LMS_GAIN_DD
+        elif cm:
+            gain = LMS_GAIN_CM[k_bin]
+        else:
+            gain = LMS_GAIN_RD[qam64][k_bin]
         factor = (LMS_RECIP[index_r] * gain + 512) >> 10
         step_k = settings.step_k if mode else max(settings.step_k, LMS_RD_STEP_MIN) + self.rd_extra
+        if cm and not mode:
+            step_k -= LMS_CM_STEP
         shift = lead + step_k - 17
         g_i = (g_i * factor + (1 << (shift - 1))) >> shift
         g_q = (g_q * factor + (1 << (shift - 1))) >> shift
-        return {"valid": 1, "block": u, "g_i": g_i, "g_q": g_q, "bank": ffe["bank"],
+        kernel = None
+        if self.kernel is not None:
+            kernel = self.kernel.gradient(self, u, j, e_i, e_q, mode, LMS_RECIP[index_r], lead)
+        return {"valid": 1, "block": u, "kernel": kernel,
+                "g_i": g_i, "g_q": g_q, "bank": ffe["bank"],
                 "freeze": settings.freeze, "leak": settings.leak_shift, "mode": mode,
                 "power": power, "loaded": loaded, "e_i": e_i, "e_q": e_q, "m": m,
                 "power_n": power_n}
@@ -1152,7 +1231,7 @@ class Equalizer:
         out.bank = BankOut(view.active, view.acc_i, view.acc_q, events["sat"], int(snap_done))
 
         # FFE
-        b = nxt - FFE_LATENCY
+        b = nxt - self.ffe_latency
         block = self.ffe_blocks.get(b)
         ffe = FfeOut(block=b)
         if block is not None:
@@ -1213,7 +1292,8 @@ class Equalizer:
 
         # LMS
         lms = LmsOut(dd_mode=self.mode, mode_change=self.mode_change,
-                     mode_hold=int(self.mode_hold != 0))
+                     mode_hold=int(self.mode_hold != 0),
+                     cm_stage=int(self.cm_stage and self.lms_qam64 and not self.mode))
         lms.z2_mean = self.means[0] >> self.long_shift
         lms.z4_mean = self.means[1] >> (self.long_shift - 6)
         lms.slip = self.bank_events.get(c - 1, {}).get("slip", 0) if self.quiet(c - 1, c, True) else 0
@@ -1221,17 +1301,17 @@ class Equalizer:
             lms.shift_valid = 1
             lms.shift_dir = int(self.decision < 0)
         self.shift_log[nxt] = lms.shift_valid
-        u = nxt - D_LMS
+        u = nxt - self.d_lms
 
         # The tag leaves with the update port, six cycles after the tracker
-        tagged = self.cpr_blocks.get(nxt - D_LMS + FFE_LATENCY)
+        tagged = self.cpr_blocks.get(nxt - self.d_lms + self.ffe_latency)
         lms.apply = int(tagged is not None and bool(tagged["apply"])
-                        and self.quiet(nxt - D_LMS + FFE_LATENCY, c, True))
+                        and self.quiet(nxt - self.d_lms + self.ffe_latency, c, True))
         gradient = self.gradients.get(u)
         if gradient is not None and gradient["valid"]:
             # A decision leaving in cycle u + D_LMS suppresses the write too,
             # also when a swap cancels it there
-            shifted = (any(self.shift_log.get(t, 0) for t in range(u + 1, u + D_LMS))
+            shifted = (any(self.shift_log.get(t, 0) for t in range(u + 1, u + self.d_lms))
                        or bool(self.decision))
             if not self.quiet(u - self.hist, c):
                 pass
@@ -1249,6 +1329,8 @@ class Equalizer:
                 lms.upd_bank = gradient["bank"]
                 lms.upd_delta_i = saturate(delta_i, TAP_ACC_W)
                 lms.upd_delta_q = saturate(delta_q, TAP_ACC_W)
+                if self.kernel is not None:
+                    self.kernel.port_update(nxt, c, gradient, gradient["bank"])
         out.lms = lms
         return out
 

@@ -197,14 +197,17 @@ def running_k(out):
 
 
 def run(cache, field_taps, p, lag, blocks, lms=None, forced_dd=0, snapshots=None, order=16,
-        lanes=None):
+        lanes=None, models=None):
     """Drive the equalizer model with the cached FFE input blocks; per block
     the output, the sent symbols, the mode, the running MSE, W, K, and the
     block's own Pn and Qn. With ``forced_dd`` the first blocks run in forced
     DD mode. ``snapshots`` maps a block count to None and receives the active
-    taps and p at it. ``lanes`` splits the input blocks in order."""
+    taps and p at it. ``lanes`` splits the input blocks in order. ``models``
+    receives the equalizer model."""
     lanes = lanes or LANES
     model = eq.Equalizer(lanes)
+    if models is not None:
+        models.append(model)
     load_bank(model, field_taps, p)
     pending = eq.EqConfig()
     pending.ffe.bank_sel = 1

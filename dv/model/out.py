@@ -26,13 +26,13 @@ def beat_data(lanes, llr, qam64):
     return llr & ((1 << llr_bits(lanes, qam64)) - 1)
 
 
-def top_latency(lanes, low_cspr=False):
+def top_latency(lanes, low_cspr=False, volterra=False):
     """ADC port to o_tdata with TREADY high, the sum of the unit latencies."""
-    from model import equalizer, recon
+    from model import equalizer, recon, volterra as kernel
 
     front = sum(recon.Recon(lanes, low_cspr=bool(low_cspr)).latencies.values())
-    return (front + equalizer.FFE_LATENCY + equalizer.CPR_LATENCY + equalizer.DEMAP_LATENCY
-            + LATENCY)
+    ffe = kernel.FFE_LATENCY if volterra else equalizer.FFE_LATENCY
+    return ffe + front + equalizer.CPR_LATENCY + equalizer.DEMAP_LATENCY + LATENCY
 
 
 @dataclass

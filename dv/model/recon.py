@@ -499,6 +499,7 @@ class HalfBand:
         self.window = deque([(None, 0)] * width, maxlen=width)
         self.delay = Delay(4)
         self.tags = TagDelay(self.latency)
+        self.extras = deque([{}] * self.latency, maxlen=self.latency)  # NCO phase and word
         self.saturated = 0  # samples clipped by the output saturation
 
     def compute(self, blocks, centre_start):
@@ -518,7 +519,8 @@ class HalfBand:
                                 self.back * self.in_lanes)
         out = self.delay.step(Port(valid=valid, data=data), rst_n, soft)
         apply = self.tags.step(port.apply, rst_n)
-        return Port(valid=out.valid, apply=apply, data=out.data)
+        self.extras.appendleft(dict(port.extra))
+        return Port(valid=out.valid, apply=apply, data=out.data, extra=dict(self.extras[-1]))
 
 
 class Interp(HalfBand):

@@ -31,12 +31,17 @@ LMS_POWER_WINDOW = 0x14C
 CDC_CTRL = 0x160
 LMS_K16 = 0x150
 LMS_K64 = 0x154
+LMS_CM64 = 0x158
+LMS_MSE64 = 0x15C
 TAP_INDEX = 0x200
 TAP_WDATA = 0x204
 SNAP_INDEX = 0x210
 SNAP_DATA = 0x214
 CDC_INDEX = 0x230
 CDC_DATA = 0x234
+KERNEL_CTRL = 0x170
+KERNEL_INDEX = 0x240
+KERNEL_DATA = 0x244
 CLIP_COUNT = 0x300
 FLOOR_COUNT = 0x304
 LOST_VALID_COUNT = 0x308
@@ -63,7 +68,10 @@ STATUS_SOFT_RST = 1 << 3
 STATUS_ACTIVE_BANK = 1 << 4
 STATUS_CDC_BANK = 1 << 5
 STATUS_MODE_HOLD = 1 << 6
+STATUS_CM_STAGE = 1 << 7
+STATUS_KERNEL_SAT = 1 << 8
 BUILD_CDC = 1 << 17
+BUILD_VOLTERRA = 1 << 18
 
 IRQ_LOST_VALID = 0
 IRQ_DROP = 1
@@ -73,6 +81,7 @@ IRQ_TAP_SAT = 4
 IRQ_MODE_CHANGE = 5
 IRQ_APPLY_IGNORED = 6
 IRQ_CDC_SAT = 7
+IRQ_KERNEL_SAT = 8
 
 AGC_LOOP_SHIFT_MIN = 3
 CARRIER_LOOP_SHIFT_MIN = 2
@@ -104,7 +113,9 @@ SHADOWS = {
     MSE_CTRL: (6, 0xF),
     LMS_POWER_WINDOW: (0x8028, 0xFFFF),
     LMS_K16: (0x01920188, 0x03FF03FF),
-    LMS_K64: (0x017A0176, 0x03FF03FF),
+    LMS_K64: (0x017A016B, 0x03FF03FF),
+    LMS_CM64: (0x16C, 0x3FF),
+    LMS_MSE64: (0x20001456, 0xFFFFFFFF),
 }
 
 # Read-write registers that take effect at once: reset value and writable bits
@@ -150,6 +161,15 @@ CDC_DATA_MASK = 0x0FFF0FFF
 CDC_INDEX_BANK = 1 << 8
 
 
+# Kernel registers, mapped in VOLTERRA = 1 builds only
+KERNEL_SHADOWS = {KERNEL_CTRL: (0x10008, 0x1011F)}
+KERNEL_INDEX_MASK = 0x10F
+KERNEL_INDEX_BANK = 1 << 8
+KERNEL_ENTRIES = 16
+SNAP_KERNEL_FIRST = 32
+SNAP_KERNEL_LAST = 47
+
+
 def cdc_index_mask(cdc_n):
     return (cdc_n - 1) | CDC_INDEX_BANK
 
@@ -174,7 +194,7 @@ def clamp_shadow(address, value, strobe, d_lms):
         kp_shift = max(value & 0xF, CPR_KP_SHIFT_MIN)
         ki_shift = max(value >> 8 & 0x1F, kp_shift + CPR_KI_ABOVE_KP, CPR_KI_SHIFT_MIN)
         value = (value & ~0x1F0F) | ki_shift << 8 | kp_shift
-    elif address == LMS_CTRL and strobe & 0x1:
+    elif address in (LMS_CTRL, KERNEL_CTRL) and strobe & 0x1:
         step_k = min(max(value & 0x1F, STEP_K_MIN), STEP_K_MAX)
         value = (value & ~0x1F) | step_k
     elif address == GUARD_CTRL:
@@ -224,6 +244,9 @@ def cfg_fields(shadows):
         ("lms.k16_exit", 10, shadows[LMS_K16] >> 16 & 0x3FF),
         ("lms.k64_enter", 10, shadows[LMS_K64] & 0x3FF),
         ("lms.k64_exit", 10, shadows[LMS_K64] >> 16 & 0x3FF),
+        ("lms.cm64_stage", 10, shadows[LMS_CM64] & 0x3FF),
+        ("lms.mse64_enter", 16, shadows[LMS_MSE64] & 0xFFFF),
+        ("lms.mse64_exit", 16, shadows[LMS_MSE64] >> 16 & 0xFFFF),
         ("cpr.kp_shift", 4, cpr & 0xF),
         ("cpr.ki_shift", 5, cpr >> 8 & 0x1F),
         ("demap.qam64", 1, demap & 1),
@@ -283,11 +306,14 @@ class RegsInputs:
     cpr_phase: int = 0
     dd_mode: int = 0
     mode_hold: int = 0  # o_mode_hold of the LMS engine
+    cm_stage: int = 0  # o_cm_stage of the LMS engine
     cdc_bank: int = 0  # bank in use (o_active_bank of the compensator)
     cdc_sat: int = 0
     cdc_rdata: int = 0  # CDC_DATA word of the coefficient at CDC_INDEX
     lms_z2: int = 0
     lms_z4: int = 0
+    kernel_sat: int = 0  # o_kernel_sat of the tap bank
+    kernel_rdata: int = 0  # KERNEL_DATA word of the entry at KERNEL_INDEX
 
 
 @dataclass
@@ -306,13 +332,15 @@ class RegsOutputs:
     snap_index: int = 0
     irq: int = 0
     cdc_write: tuple = None  # (bank, index, CDC_DATA word) loaded at the end of this cycle
+    kernel_write: tuple = None  # (bank, index, KERNEL_DATA word) loaded at the end of this cycle
     access: bool = False  # an access cycle completes in this cycle
     events: list = field(default_factory=list)
 
 
 class RegsModel:
-    def __init__(self, lanes, low_cspr=0, d_lms=17, cdc=0, cdc_n=0):
+    def __init__(self, lanes, low_cspr=0, d_lms=17, cdc=0, cdc_n=0, volterra=0):
         self.lanes = lanes
+        self.volterra = int(bool(volterra))
         self.low_cspr = low_cspr
         self.d_lms = d_lms
         self.cdc = int(bool(cdc))
@@ -325,9 +353,17 @@ class RegsModel:
             self.plain_map[CDC_INDEX] = (0, cdc_index_mask(cdc_n))
             self.plain_map[IRQ_ENABLE] = (0, 0xFF)
             self.irq_mask = 0xFF
+        if self.volterra:
+            self.shadow_map.update(KERNEL_SHADOWS)
+            self.plain_map[KERNEL_INDEX] = (0, KERNEL_INDEX_MASK)
+            self.plain_map[SNAP_INDEX] = (0, 0x3F)
+            self.irq_mask |= 1 << IRQ_KERNEL_SAT
+            self.plain_map[IRQ_ENABLE] = (0, self.irq_mask)
         self.mapped = MAPPED | set(self.shadow_map) | set(self.plain_map)
         if self.cdc:
             self.mapped |= {CDC_DATA}
+        if self.volterra:
+            self.mapped |= {KERNEL_DATA}
         self.known = False  # no reset seen yet, state unknown
         self.reset()
         self.known = False
@@ -350,6 +386,8 @@ class RegsModel:
         self.tap_index = 0
         self.tap_wdata = 0
         self.cdc_wr = None
+        self.kernel_wr = None
+        self.kernel_sat = 0
 
     # VIEWS
     @property
@@ -363,13 +401,16 @@ class RegsModel:
                 | self.soft_rst * STATUS_SOFT_RST
                 | (inputs.active_bank & 1) * STATUS_ACTIVE_BANK
                 | (inputs.cdc_bank & self.cdc) * STATUS_CDC_BANK
-                | (inputs.mode_hold & 1) * STATUS_MODE_HOLD)
+                | (inputs.mode_hold & 1) * STATUS_MODE_HOLD
+                | (inputs.cm_stage & 1) * STATUS_CM_STAGE
+                | self.kernel_sat * STATUS_KERNEL_SAT)
 
     def read_value(self, address, inputs):
         if address == ID:
             return ID_VALUE
         if address == BUILD:
-            return (self.lanes & 0xFFFF) | (self.low_cspr & 1) << 16 | self.cdc * BUILD_CDC
+            return ((self.lanes & 0xFFFF) | (self.low_cspr & 1) << 16 | self.cdc * BUILD_CDC
+                    | self.volterra * BUILD_VOLTERRA)
         if address == STATUS:
             return self.status(inputs)
         if address == IRQ_STATUS:
@@ -378,12 +419,16 @@ class RegsModel:
             return 0
         if address == CDC_DATA:
             return inputs.cdc_rdata & CDC_DATA_MASK
+        if address == KERNEL_DATA:
+            return inputs.kernel_rdata & 0xFFFFFFFF
         if address in self.plain:
             return self.plain[address]
         if address in self.shadows:
             return self.shadows[address]
         if address == SNAP_DATA:
-            if self.plain[SNAP_INDEX] > TAP_INDEX_P:
+            index = self.plain[SNAP_INDEX]
+            kernel = self.volterra and SNAP_KERNEL_FIRST <= index <= SNAP_KERNEL_LAST
+            if index > TAP_INDEX_P and not kernel:
                 return 0
             return inputs.snap_data & 0xFFFFFFFF
         if address in self.counters:
@@ -403,6 +448,10 @@ class RegsModel:
         bank = self.plain[CDC_INDEX] >> 8 & 1
         return bank != (inputs.cdc_bank & 1) and not self.apply_busy
 
+    def kernel_write_accepted(self, inputs):
+        bank = self.plain[KERNEL_INDEX] >> 8 & 1
+        return bank != (inputs.active_bank & 1) and not self.apply_busy
+
     def decode(self, inputs):
         """(access, write, address, error) of the cycle."""
         pready = self.pready_r & inputs.rst_n
@@ -418,6 +467,8 @@ class RegsModel:
         if write and address == TAP_WDATA and not self.tap_write_accepted(inputs):
             return True, write, address, True
         if write and address == CDC_DATA and not self.cdc_write_accepted(inputs):
+            return True, write, address, True
+        if write and address == KERNEL_DATA and not self.kernel_write_accepted(inputs):
             return True, write, address, True
         return True, write, address, False
 
@@ -435,6 +486,7 @@ class RegsModel:
         out.snap_index = self.plain[SNAP_INDEX]
         out.irq = self.irq
         out.cdc_write = self.cdc_wr
+        out.kernel_write = self.kernel_wr
         access, write, address, error = self.decode(inputs)
         out.access = access
         if access:
@@ -464,7 +516,9 @@ class RegsModel:
         snap_cmd = do_write and address == CMD and strobe & 1 and data & CMD_SNAPSHOT
         clear_counters = bool(do_write and address == CMD and strobe & 1
                               and data & CMD_CLEAR_COUNTERS)
-        irq_clear = data & self.irq_mask if do_write and address == IRQ_STATUS and strobe & 1 else 0
+        irq_clear = 0
+        if do_write and address == IRQ_STATUS:
+            irq_clear = merge_bytes(0, data, strobe) & self.irq_mask
 
         # interrupt sources of the cycle
         source = 0
@@ -473,6 +527,7 @@ class RegsModel:
         source |= (inputs.slip & 1) << IRQ_SLIP
         source |= (inputs.snap_done & self.snap_busy & 1) << IRQ_SNAP_DONE
         source |= (inputs.tap_sat & 1) << IRQ_TAP_SAT
+        source |= (inputs.kernel_sat & self.volterra) << IRQ_KERNEL_SAT
         source |= (inputs.mode_change & 1) << IRQ_MODE_CHANGE
         source |= (inputs.cdc_sat & self.cdc) << IRQ_CDC_SAT
         ignored = bool(apply_cmd and self.apply_busy)
@@ -523,6 +578,18 @@ class RegsModel:
             step_index = (index + 1) & (self.cdc_n - 1)
             self.plain[CDC_INDEX] = (index & CDC_INDEX_BANK) | step_index
 
+        # kernel bank access, INDEX steps after every accepted one
+        next_kernel_wr = None
+        if access and not error and address == KERNEL_DATA:
+            index = self.plain[KERNEL_INDEX]
+            if write:
+                word = merge_bytes(inputs.kernel_rdata & 0xFFFFFFFF, data, strobe)
+                next_kernel_wr = (index >> 8 & 1, index & (KERNEL_ENTRIES - 1), word)
+                events.append("kernel_write")
+            step_index = (index + 1) & (KERNEL_ENTRIES - 1)
+            self.plain[KERNEL_INDEX] = (index & KERNEL_INDEX_BANK) | step_index
+        self.kernel_sat |= inputs.kernel_sat & self.volterra
+
         # counters
         for address_counter in COUNTERS:
             increment = getattr(inputs, COUNTER_INPUTS[address_counter])
@@ -555,5 +622,6 @@ class RegsModel:
         self.snap_busy = next_snap
         self.tap_wr = next_tap_wr
         self.cdc_wr = next_cdc_wr
+        self.kernel_wr = next_kernel_wr
         self.pready_r = 1
         return events
