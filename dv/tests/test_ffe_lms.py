@@ -242,13 +242,14 @@ class RingProbe:
         self.original = eq.lms_rd_error
         eq.lms_rd_error = self.rd_error
 
-    def rd_error(self, a, b, qam64, power_n, offset=0):
+    def rd_error(self, a, b, qam64, power_n, offset=0, cm=0):
         s = a * a + b * b
-        rho = (eq.nearest_ring(s, qam64, power_n) - s + 64) >> 7
+        rho = (eq.nearest_ring(s, qam64, power_n, cm) - s + 64) >> 7
         rho = np.maximum(rho, -((power_n * eq.LMS_RING_FLOOR + (1 << 18)) >> 19))
-        common = ((eq.LMS_ES[qam64] << 14) - power_n) >> eq.LMS_COMMON_SHIFT
+        shift = eq.LMS_CM_COMMON_SHIFT if cm and qam64 else eq.LMS_COMMON_SHIFT
+        common = ((eq.LMS_ES[qam64] << 14) - power_n) >> shift
         r = np.minimum(rho, RHO_LIMIT) + common - offset
-        e_i, e_q = self.original(a, b, qam64, power_n, offset)
+        e_i, e_q = self.original(a, b, qam64, power_n, offset, cm)
         self.blocks += 1
         self.rho_max = max(self.rho_max, int(rho.max()))
         self.power_max = max(self.power_max, int(power_n))

@@ -78,6 +78,9 @@ def equalizer_settings(shadows):
     config.lms.k16_exit = thresholds_16 >> 16 & 0x3FF
     config.lms.k64_enter = thresholds_64 & 0x3FF
     config.lms.k64_exit = thresholds_64 >> 16 & 0x3FF
+    config.lms.cm64_stage = shadows[rm.LMS_CM64] & 0x3FF
+    config.lms.mse64_enter = shadows[rm.LMS_MSE64] & 0xFFFF
+    config.lms.mse64_exit = shadows[rm.LMS_MSE64] >> 16 & 0xFFFF
     guard = shadows[rm.GUARD_CTRL]
     config.lms.guard_thresh = guard & 0xFF
     config.lms.guard_holdoff = guard >> 16 & 0xFF
@@ -138,7 +141,7 @@ class TopModel:
             carrier_level=carrier.extra.get("level", 0), mse=current.mse.mse,
             snr_db=current.mse.snr_db, cpr_phase=current.cpr.theta,
             dd_mode=current.lms.dd_mode, mode_hold=current.lms.mode_hold,
-            lms_z2=current.lms.z2_mean, lms_z4=current.lms.z4_mean)
+            cm_stage=current.lms.cm_stage, lms_z2=current.lms.z2_mean, lms_z4=current.lms.z4_mean)
 
     def step(self, port):
         """One cycle: returns the register outputs, the stream outputs and

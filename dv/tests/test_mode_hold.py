@@ -180,7 +180,8 @@ class HoldEnv(StartupEnv):
         valid_count = 0
         last_automatic = None
         gaps = []
-        counts = {"mse/k": 0, "power": 0, "forced": 0}
+        counts = {"mse/k": 0, "power": 0, "forced": 0, "stage": 0}
+        stage_cycles = {cycle for cycle, _ in getattr(self.model.equalizer, "stage_changes", [])}
         for entry, after in zip(self.trace, self.trace[1:]):
             c = entry["cycle"]
             if entry["reset"]:
@@ -212,6 +213,10 @@ class HoldEnv(StartupEnv):
                     failures.append(f"cycle {c}: change by {kind} here, the model logs {model}")
             if kind == "mse/k" and held:
                 failures.append(f"cycle {c}: change by MSE or K in a held block (H {counter})")
+            stage_change = c in stage_cycles
+            counts["stage"] += stage_change
+            if stage_change and held:
+                failures.append(f"cycle {c}: 64-QAM stage change by K in a held block")
             if (entry["valid"] and automatic and entry["dd"] and below and not change):
                 failures.append(f"cycle {c}: DD kept with the power below the window")
             if kind == "mse/k":
@@ -222,8 +227,8 @@ class HoldEnv(StartupEnv):
                         failures.append(f"cycle {c}: changes by MSE or K {gap} valid blocks apart")
                 last_automatic = (valid_count, order)
 
-            # hold counter
-            if change and automatic or returning:
+            # hold counter, which a 64-QAM stage change by K loads as well
+            if change and automatic or returning or stage_change:
                 counter = hold_blocks(order)
             elif entry["valid"] and counter:
                 counter -= 1
@@ -503,7 +508,9 @@ async def test_qam_order_in_hold(dut):
         await env.finish_hold()
         return
     await env.blocks(KEEP_BLOCKS)
-    change = await env.tagged({rm.DEMAP_CTRL: 1})
+    # STAGE 0 keeps 64-QAM RD mode in the constant-modulus stage, so no stage
+    # change loads a hold that would reach into the order change back
+    change = await env.tagged({rm.DEMAP_CTRL: 1, rm.LMS_CM64: 0})
     env.expect(env.valid_between(entry, change) < hold_blocks(0),
                f"order change {env.valid_between(entry, change)} valid blocks into the hold")
     await env.blocks(5)

@@ -133,12 +133,13 @@ class ConstantBench:
 
     async def wait_hold(self):
         """Wait until STATUS.MODE_HOLD clears, so that the MSE and K can
-        change the mode again."""
+        change the mode again. In 64-QAM a stage change by K can load a
+        second hold on the first block after the hold of a mode change."""
         env = self.env
-        limit = env.cycle + span_blocks(1, False) + 2 * SETTLE
+        limit = env.cycle + 2 * span_blocks(1, False) + 2 * SETTLE
         while await env.read(rm.STATUS) & rm.STATUS_MODE_HOLD:
             if env.cycle > limit:
-                self.failures.append("STATUS.MODE_HOLD longer than a short span of 64-QAM")
+                self.failures.append("STATUS.MODE_HOLD longer than two short spans of 64-QAM")
                 return
             await env.cycles(HOLD_POLL)
 
@@ -262,8 +263,10 @@ async def k_edge_cases(env, bench, tap, label):
     for qam64 in (0, 1):
         order = f"{label}, {64 if qam64 else 16}-QAM"
         register = k_register(qam64)
+        # STAGE at its top lets a 64-QAM block leave the constant-modulus
+        # stage once the short span is filled, whatever its K
         await bench.restart(tap, {rm.DEMAP_CTRL: qam64, rm.LMS_K16: k_word(0, 0x3FF),
-                                  rm.LMS_K64: k_word(0, 0x3FF)})
+                                  rm.LMS_K64: k_word(0, 0x3FF), rm.LMS_CM64: 0x3FF})
         await bench.fill(qam64)
         y_i, y_q = await repeated_block(env, constant=label == "constant input")
         want = expected_means(y_i, y_q, qam64)

@@ -79,6 +79,7 @@ REGS_INPUTS = [
     ("cpr_phase", "i_cpr_phase"),
     ("dd_mode", "i_dd_mode"),
     ("mode_hold", "i_mode_hold"),
+    ("cm_stage", "i_cm_stage"),
     ("lms_z2", "i_lms_z2"),
     ("lms_z4", "i_lms_z4"),
 ]

@@ -99,12 +99,13 @@ class StartupEnv(top.TopEnv):
                 records.append((c, [handle.value.to_unsigned() for handle in ports]))
 
     def compare_lms(self, c):
-        """Mode, mode change pulse and running means on the LMS ports in
-        every cycle."""
+        """Mode, mode change pulse, 64-QAM stage and running means on the LMS
+        ports in every cycle."""
         lms = self.dut.u_lms
         want = self.model.lms_now
         for port, value in (("o_dd_mode", want.dd_mode), ("o_mode_change", want.mode_change),
-                            ("o_z2_mean", want.z2_mean), ("o_z4_mean", want.z4_mean)):
+                            ("o_cm_stage", want.cm_stage), ("o_z2_mean", want.z2_mean),
+                            ("o_z4_mean", want.z4_mean)):
             seen = self.sample(getattr(lms, port))
             if seen != value:
                 self.mismatch(c, f"u_lms.{port} {seen} expected {value}")
