@@ -8,11 +8,14 @@ forceable -module "bqk_nco" -var "o_q"
 
 // TESTBENCH PROBES
 // The testbench reads unit ports and a few registers inside the top, so
-// every unit is public except the compensator's FFTs and bin products. Made
-// public, their many small signals took the C++ of a compensated model from
-// 126 MB to 312 MB. The FFT's ports stay public for its unit suites.
+// every unit is public except the compensator's FFTs and bin products and the
+// kernel's forward path. Made public, the FFTs' many small signals took the
+// C++ of a compensated model from 126 MB to 312 MB. The ports of the FFT and
+// of the forward path stay public for their unit suites.
 public_flat_rw -module "bqk_fft" -var "i_*"
 public_flat_rw -module "bqk_fft" -var "o_*"
+public_flat_rw -module "bqk_volterra" -var "i_*"
+public_flat_rw -module "bqk_volterra" -var "o_*"
 public_flat_rw -module "bqk_a*" -var "*"
 public_flat_rw -module "bqk_ca*" -var "*"
 public_flat_rw -module "bqk_cdc" -var "*"

@@ -237,7 +237,9 @@ module bqk_lms_mode_cover (
     input logic i_enter_test,
     input logic i_leave_test,
     input logic i_k_exit_test,
-    input logic i_mse_exit_test
+    input logic i_mse_exit_test,
+    input logic i_cm_stage,     // 64-QAM stage flag S as held
+    input logic i_stage_change  // change of S by K
 );
 
   logic block;
@@ -264,6 +266,16 @@ module bqk_lms_mode_cover (
 
   cover_forced_decision_against_k_exit :
   cover property (@(posedge i_clk) block && i_forced && i_dd_mode && i_leave_test);
+
+  // 64-QAM STAGES
+  cover_stage_to_ring :
+  cover property (@(posedge i_clk) block && i_stage_change && i_cm_stage);
+
+  cover_stage_to_constant_modulus :
+  cover property (@(posedge i_clk) block && i_stage_change && !i_cm_stage);
+
+  cover_stage_change_forced :
+  cover property (@(posedge i_clk) block && i_stage_change && i_forced);
 
 endmodule
 
@@ -346,6 +358,85 @@ module bqk_out_cover (
 
 endmodule
 
+// VOLTERRA KERNEL COVER POINTS
+// The kernel is on for a block when the enable in use at the FFE input is
+// set and the active kernel is not zero. The enable in use is modelled from
+// the pending settings and the FFE's tag, as the kernel takes it.
+module bqk_kernel_cover #(
+    parameter bit          VOLTERRA     = 1'b0,
+    parameter bit          ENABLE_RESET = 1'b1,
+    parameter int unsigned FREQ_BITS    = 32,
+    parameter int unsigned COEF_BITS    = 1,
+    parameter int unsigned PSI_BITS     = 32
+) (
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_soft_rst,
+    input logic                   i_valid,          // block at the FFE input
+    input logic                   i_apply,
+    input logic                   i_bank_sel,
+    input logic                   i_active_bank,
+    input logic                   i_pending_enable,
+    input logic [  FREQ_BITS-1:0] i_freq,
+    input logic                   i_shift_valid,
+    input logic                   i_shift_dir,
+    input logic                   i_kernel_sat,
+    input logic [  COEF_BITS-1:0] i_coef,           // active kernel
+    input logic [   PSI_BITS-1:0] i_psi
+);
+
+  if (VOLTERRA) begin : g_kernel
+    logic                   enable_r;
+    logic                   enable;
+    logic                   swap;
+    logic                   swap_r;
+    logic                   on;
+    logic [  FREQ_BITS-1:0] freq_r;
+    logic [  COEF_BITS-1:0] coef_r;
+    logic [   PSI_BITS-1:0] psi_r;
+
+    assign enable = i_apply ? i_pending_enable : enable_r;
+    assign swap = i_apply && (i_bank_sel != i_active_bank);
+    assign on = enable && (i_coef != '0);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        enable_r <= ENABLE_RESET;
+        swap_r   <= 1'b0;
+      end else begin
+        enable_r <= enable;
+        swap_r   <= swap;
+      end
+      freq_r   <= i_freq;
+      coef_r   <= i_coef;
+      psi_r    <= i_psi;
+    end
+
+    // GUARD SHIFTS
+    cover_kernel_shift_late :
+    cover property (@(posedge i_clk) i_rst_n && !i_soft_rst && i_shift_valid && !swap
+                    && !i_shift_dir && on);
+
+    cover_kernel_shift_early :
+    cover property (@(posedge i_clk) i_rst_n && !i_soft_rst && i_shift_valid && !swap
+                    && i_shift_dir && on);
+
+    // SATURATION
+    cover_kernel_saturation :
+    cover property (@(posedge i_clk) i_rst_n && i_kernel_sat);
+
+    // The first block of a new NCO word, whose early symbols take the old one
+    cover_kernel_word_change :
+    cover property (@(posedge i_clk) i_rst_n && !i_soft_rst && i_valid && on && i_freq != freq_r);
+
+    // A swap that brings in another nonzero kernel for an enabled block
+    cover_kernel_swap :
+    cover property (@(posedge i_clk) i_rst_n && swap_r && enable_r && i_coef != '0
+                    && {i_coef, i_psi} != {coef_r, psi_r});
+  end
+
+endmodule
+
 // BINDINGS
 bind bqk_top bqk_assert_start u_assert_start (.*);
 bind bqk_hilbert bqk_assert_start u_assert_start (.*);
@@ -387,8 +478,33 @@ bind bqk_lms_mode bqk_lms_mode_cover u_cover (
     .i_enter_test(enter_by_mse_k),
     .i_leave_test(leave_by_mse_k),
     .i_k_exit_test(k_above && k_short_above),
-    .i_mse_exit_test(i_mse > cfg.mse_exit)
+    .i_mse_exit_test(i_mse > cfg.mse_exit),
+    .i_cm_stage(cm_r),
+    .i_stage_change(stage_change)
 );
 
 bind bqk_tap_bank bqk_tap_bank_cover u_cover (.*);
 bind bqk_out bqk_out_cover u_cover (.*);
+
+bind bqk_top bqk_kernel_cover #(
+    .VOLTERRA    (VOLTERRA),
+    .ENABLE_RESET(KENABLE_RESET),
+    .FREQ_BITS   (FREQ_W),
+    .COEF_BITS   (2 * V_TERMS * KCOEF_ACC_W),
+    .PSI_BITS    (PSI_W)
+) u_kernel_cover (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_soft_rst      (soft_rst),
+    .i_valid         (ffe_in_valid),
+    .i_apply         (ffe_in_apply),
+    .i_bank_sel      (cfg.ffe.bank_sel),
+    .i_active_bank   (active_bank),
+    .i_pending_enable(vol_cfg.enable),
+    .i_freq          (ffe_in_freq),
+    .i_shift_valid   (shift_valid),
+    .i_shift_dir     (shift_dir),
+    .i_kernel_sat    (kernel_sat),
+    .i_coef          ({kacc_i, kacc_q}),
+    .i_psi           (psi_acc)
+);

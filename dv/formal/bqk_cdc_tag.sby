@@ -47,16 +47,16 @@ timeout 1800
 smtbmc yices
 
 [script]
-unit: read_slang -D SYNTHESIS -D FORMAL -G LANES=2 -G OVERLAP=6 --top bqk_cdc_tag_unit_formal bqk_pkg.sv bqk_cdc_pkg.sv bqk_cdc_tag_fft_stub.sv bqk_cdc_product.sv bqk_cdc_bank.sv bqk_cdc.sv bqk_cdc_tag_check.sv bqk_cdc_tag_keep_check.sv bqk_cdc_tag_coef_check.sv bqk_cdc_tag_unit_formal.sv
-unit14: read_slang -D SYNTHESIS -D FORMAL -G LANES=14 -G OVERLAP=48 -G COEF_CHECKS=0 --top bqk_cdc_tag_unit_formal bqk_pkg.sv bqk_cdc_pkg.sv bqk_cdc_tag_fft_stub.sv bqk_cdc_product.sv bqk_cdc_bank.sv bqk_cdc.sv bqk_cdc_tag_check.sv bqk_cdc_tag_keep_check.sv bqk_cdc_tag_coef_check.sv bqk_cdc_tag_unit_formal.sv
-unit140: read_slang -D SYNTHESIS -D FORMAL -G LANES=140 -G OVERLAP=48 -G COEF_CHECKS=0 --top bqk_cdc_tag_unit_formal bqk_pkg.sv bqk_cdc_pkg.sv bqk_cdc_tag_fft_stub.sv bqk_cdc_product.sv bqk_cdc_bank.sv bqk_cdc.sv bqk_cdc_tag_check.sv bqk_cdc_tag_keep_check.sv bqk_cdc_tag_coef_check.sv bqk_cdc_tag_unit_formal.sv
-cover: read_slang -D SYNTHESIS -D FORMAL -G LANES=2 -G OVERLAP=6 --top bqk_cdc_tag_unit_formal bqk_pkg.sv bqk_cdc_pkg.sv bqk_cdc_tag_fft_stub.sv bqk_cdc_product.sv bqk_cdc_bank.sv bqk_cdc.sv bqk_cdc_tag_check.sv bqk_cdc_tag_keep_check.sv bqk_cdc_tag_coef_check.sv bqk_cdc_tag_unit_formal.sv
+unit: read_slang -D SYNTHESIS -D FORMAL -G LANES=2 -G OVERLAP=6 --top bqk_cdc_tag_unit_formal bqk_pkg.sv bqk_cdc_pkg.sv bqk_volterra_pkg.sv bqk_cdc_tag_fft_stub.sv bqk_cdc_product.sv bqk_cdc_bank.sv bqk_cdc.sv bqk_cdc_tag_check.sv bqk_cdc_tag_keep_check.sv bqk_cdc_tag_coef_check.sv bqk_cdc_tag_unit_formal.sv
+unit14: read_slang -D SYNTHESIS -D FORMAL -G LANES=14 -G OVERLAP=48 -G COEF_CHECKS=0 --top bqk_cdc_tag_unit_formal bqk_pkg.sv bqk_cdc_pkg.sv bqk_volterra_pkg.sv bqk_cdc_tag_fft_stub.sv bqk_cdc_product.sv bqk_cdc_bank.sv bqk_cdc.sv bqk_cdc_tag_check.sv bqk_cdc_tag_keep_check.sv bqk_cdc_tag_coef_check.sv bqk_cdc_tag_unit_formal.sv
+unit140: read_slang -D SYNTHESIS -D FORMAL -G LANES=140 -G OVERLAP=48 -G COEF_CHECKS=0 --top bqk_cdc_tag_unit_formal bqk_pkg.sv bqk_cdc_pkg.sv bqk_volterra_pkg.sv bqk_cdc_tag_fft_stub.sv bqk_cdc_product.sv bqk_cdc_bank.sv bqk_cdc.sv bqk_cdc_tag_check.sv bqk_cdc_tag_keep_check.sv bqk_cdc_tag_coef_check.sv bqk_cdc_tag_unit_formal.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -G LANES=2 -G OVERLAP=6 --top bqk_cdc_tag_unit_formal bqk_pkg.sv bqk_cdc_pkg.sv bqk_volterra_pkg.sv bqk_cdc_tag_fft_stub.sv bqk_cdc_product.sv bqk_cdc_bank.sv bqk_cdc.sv bqk_cdc_tag_check.sv bqk_cdc_tag_keep_check.sv bqk_cdc_tag_coef_check.sv bqk_cdc_tag_unit_formal.sv
 unit: prep -flatten -top bqk_cdc_tag_unit_formal
 unit14: prep -flatten -top bqk_cdc_tag_unit_formal
 unit140: prep -flatten -top bqk_cdc_tag_unit_formal
 cover: prep -flatten -top bqk_cdc_tag_unit_formal
-prove: read_slang -D SYNTHESIS -D FORMAL --top bqk_cdc_tag_formal regfile_ports.sv bqk_pkg.sv bqk_lms_pkg.sv bqk_cdc_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_rings.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_moments.sv bqk_lms_mode.sv bqk_lms_guard.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_cdc_tag_fft_stub.sv bqk_cdc_product.sv bqk_cdc_bank.sv bqk_cdc.sv bqk_top.sv bqk_cdc_tag_check.sv bqk_cdc_tag_link_check.sv bqk_cdc_tag_keep_check.sv bqk_cdc_tag_coef_check.sv bqk_cdc_tag_formal.sv
-lowcspr: read_slang -D SYNTHESIS -D FORMAL -G LOW_CSPR=1 --top bqk_cdc_tag_formal regfile_ports.sv bqk_pkg.sv bqk_lms_pkg.sv bqk_cdc_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_rings.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_moments.sv bqk_lms_mode.sv bqk_lms_guard.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_cdc_tag_fft_stub.sv bqk_cdc_product.sv bqk_cdc_bank.sv bqk_cdc.sv bqk_top.sv bqk_cdc_tag_check.sv bqk_cdc_tag_link_check.sv bqk_cdc_tag_keep_check.sv bqk_cdc_tag_coef_check.sv bqk_cdc_tag_formal.sv
+prove: read_slang -D SYNTHESIS -D FORMAL --top bqk_cdc_tag_formal regfile_ports.sv bqk_pkg.sv bqk_lms_pkg.sv bqk_cdc_pkg.sv bqk_volterra_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank_kernel.sv bqk_tap_bank.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_product.sv bqk_lms_square.sv bqk_lms_complex_product.sv bqk_lms_weighted_sum.sv bqk_lms_guard_moment.sv bqk_lms_rings.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_moments.sv bqk_lms_mode.sv bqk_lms_guard.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_cdc_tag_fft_stub.sv bqk_cdc_product.sv bqk_cdc_bank.sv bqk_cdc.sv bqk_top.sv bqk_cdc_tag_check.sv bqk_cdc_tag_link_check.sv bqk_cdc_tag_keep_check.sv bqk_cdc_tag_coef_check.sv bqk_cdc_tag_formal.sv
+lowcspr: read_slang -D SYNTHESIS -D FORMAL -G LOW_CSPR=1 --top bqk_cdc_tag_formal regfile_ports.sv bqk_pkg.sv bqk_lms_pkg.sv bqk_cdc_pkg.sv bqk_volterra_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank_kernel.sv bqk_tap_bank.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_product.sv bqk_lms_square.sv bqk_lms_complex_product.sv bqk_lms_weighted_sum.sv bqk_lms_guard_moment.sv bqk_lms_rings.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_moments.sv bqk_lms_mode.sv bqk_lms_guard.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_cdc_tag_fft_stub.sv bqk_cdc_product.sv bqk_cdc_bank.sv bqk_cdc.sv bqk_top.sv bqk_cdc_tag_check.sv bqk_cdc_tag_link_check.sv bqk_cdc_tag_keep_check.sv bqk_cdc_tag_coef_check.sv bqk_cdc_tag_formal.sv
 prove: prep -flatten -top bqk_cdc_tag_formal
 lowcspr: prep -flatten -top bqk_cdc_tag_formal
 
@@ -65,6 +65,7 @@ syn/regfile_ports.sv
 rtl/bqk_pkg.sv
 rtl/bqk_lms_pkg.sv
 rtl/bqk_cdc_pkg.sv
+rtl/bqk_volterra_pkg.sv
 rtl/bqk_ram_1r1w.sv
 rtl/bqk_regs_counters.sv
 rtl/bqk_regs_shadow.sv
@@ -84,11 +85,17 @@ rtl/bqk_sincos.sv
 rtl/bqk_field.sv
 rtl/bqk_carrier.sv
 rtl/bqk_nco.sv
+rtl/bqk_tap_bank_kernel.sv
 rtl/bqk_tap_bank.sv
 rtl/bqk_ffe_symbol.sv
 rtl/bqk_ffe.sv
 rtl/bqk_cpr_sin_table.sv
 rtl/bqk_cpr.sv
+rtl/bqk_lms_product.sv
+rtl/bqk_lms_square.sv
+rtl/bqk_lms_complex_product.sv
+rtl/bqk_lms_weighted_sum.sv
+rtl/bqk_lms_guard_moment.sv
 rtl/bqk_lms_rings.sv
 rtl/bqk_lms_error.sv
 rtl/bqk_lms_gradient.sv

@@ -1,6 +1,7 @@
 rtl/bqk_pkg.sv
 rtl/bqk_lms_pkg.sv
 rtl/bqk_cdc_pkg.sv
+rtl/bqk_volterra_pkg.sv
 rtl/bqk_ram_1r1w.sv
 rtl/bqk_rf_macro_model.sv
 rtl/bqk_regs_counters.sv
@@ -21,11 +22,17 @@ rtl/bqk_sincos.sv
 rtl/bqk_field.sv
 rtl/bqk_carrier.sv
 rtl/bqk_nco.sv
+rtl/bqk_tap_bank_kernel.sv
 rtl/bqk_tap_bank.sv
 rtl/bqk_ffe_symbol.sv
 rtl/bqk_ffe.sv
 rtl/bqk_cpr_sin_table.sv
 rtl/bqk_cpr.sv
+rtl/bqk_lms_product.sv
+rtl/bqk_lms_square.sv
+rtl/bqk_lms_complex_product.sv
+rtl/bqk_lms_weighted_sum.sv
+rtl/bqk_lms_guard_moment.sv
 rtl/bqk_lms_rings.sv
 rtl/bqk_lms_error.sv
 rtl/bqk_lms_gradient.sv

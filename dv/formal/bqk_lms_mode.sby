@@ -7,8 +7,10 @@
 # prove: a change by MSE or K comes after the hold of the last automatic
 # change or return to automatic has ended, two such changes lie at least
 # 17 valid blocks apart, the hold counter equals its load less the valid
-# blocks since and never exceeds it, and a held block neither enters DD mode
-# nor leaves it by MSE or K. abc pdr proves it for every cycle.
+# blocks since and never exceeds it, a held block neither enters DD mode
+# nor leaves it by MSE or K, and a change of the 64-QAM stage by K, which
+# loads the hold too, comes only after the hold has ended. abc pdr proves it
+# for every cycle.
 # cover: changes at the end of a 16-QAM and of a 64-QAM hold, a power
 # change on the first block of a hold and a return to automatic in a hold.
 # Not proved: the statistics themselves, and the unit at 14 lanes.

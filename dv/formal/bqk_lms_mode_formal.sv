@@ -33,6 +33,8 @@ module bqk_lms_mode_formal
   logic                     dd_mode;
   logic                     mode_change;
   logic                     mode_hold;
+  logic                     cm_stage;
+  logic                     block_cm;
   logic [     LMS_Z2_W-1:0] z2_mean;
   logic [     LMS_Z4_W-1:0] z4_mean;
 
@@ -56,6 +58,8 @@ module bqk_lms_mode_formal
       .o_dd_mode    (dd_mode),
       .o_mode_change(mode_change),
       .o_mode_hold  (mode_hold),
+      .o_cm_stage   (cm_stage),
+      .o_block_cm   (block_cm),
       .o_z2_mean    (z2_mean),
       .o_z4_mean    (z4_mean)
   );
@@ -84,11 +88,13 @@ module bqk_lms_mode_formal
   end
 
   // HOLD MODEL
-  // Every automatic change and every return to automatic starts a hold of
-  // the block's order. The counts are of valid blocks after that block.
+  // Every automatic change, every return to automatic and every change of
+  // the 64-QAM stage by K starts a hold of the block's order. The counts are
+  // of valid blocks after that block.
   logic               power_below;
   logic               change_by_power;
   logic               change_by_mse_k;
+  logic               stage_change;
   logic               hold_start;
   logic [COUNT_W-1:0] hold_length;
   logic               loaded_r;
@@ -100,7 +106,8 @@ module bqk_lms_mode_formal
   assign power_below = dut.power_below;
   assign change_by_power = dut.change_by_power;
   assign change_by_mse_k = dut.change_by_mse_k;
-  assign hold_start = returning || change_by_power || change_by_mse_k;
+  assign stage_change = dut.stage_change;
+  assign hold_start = returning || change_by_power || change_by_mse_k || stage_change;
   assign hold_length = block_order ? COUNT_W'(HOLD_64) : COUNT_W'(HOLD_16);
   assign held = returning || (loaded_r && since_start_r < length_r);
 
@@ -178,6 +185,7 @@ module bqk_lms_mode_formal
       if (i_rst_n && !i_soft_rst) begin
         mode_mse_k_after_hold : assert (!change_by_mse_k || !loaded_r || since_start_r >= length_r);
         mode_mse_k_spacing : assert (!change_by_mse_k || since_mse_k_r >= COUNT_W'(HOLD_16));
+        mode_stage_after_hold : assert (!stage_change || !loaded_r || since_start_r >= length_r);
         mode_held : assert (dut.held == held && dut.returning == returning);
         mode_change_kinds :
         assert (!(change_by_power && change_by_mse_k)
@@ -221,6 +229,10 @@ module bqk_lms_mode_formal
   mode_mse_k_spacing :
   assert property (disable iff (!i_rst_n || i_soft_rst) change_by_mse_k |-> since_mse_k_r >= COUNT_W'(HOLD_16))
   else $error("formal lms_mode: two changes by MSE or K closer than a hold");
+
+  mode_stage_after_hold :
+  assert property (disable iff (!i_rst_n || i_soft_rst) stage_change |-> !loaded_r || since_start_r >= length_r)
+  else $error("formal lms_mode: change of the 64-QAM stage inside a hold");
 
   mode_hold_bound :
   assert property (disable iff (!i_rst_n)

@@ -15,10 +15,14 @@ module bqk_lms_moments
     input  logic                     i_qam64,
     input  logic [   K_THRESH_W-1:0] i_k_enter,
     input  logic [   K_THRESH_W-1:0] i_k_exit,
+    input  logic [   K_THRESH_W-1:0] i_k_stage,
     output logic                     o_k_below,
     output logic                     o_k_short_above,
     output logic                     o_k_above,
     output logic                     o_k_bin,
+    output logic                     o_stage_below,
+    output logic                     o_stage_above,
+    output logic                     o_means_qam64,
     output logic [     LMS_Z2_W-1:0] o_z2_mean,
     output logic [     LMS_Z4_W-1:0] o_z4_mean
 );
@@ -30,6 +34,9 @@ module bqk_lms_moments
   logic                k_short_above;
   logic                k_above;
   logic                k_bin;
+  logic                stage_below;
+  logic                stage_above;
+  logic                means_qam64;
   logic [LMS_Z2_W-1:0] z2_mean;
   logic [LMS_Z4_W-1:0] z4_mean;
 
@@ -38,6 +45,9 @@ module bqk_lms_moments
     o_k_short_above <= k_short_above;
     o_k_above       <= k_above;
     o_k_bin         <= k_bin;
+    o_stage_below   <= stage_below;
+    o_stage_above   <= stage_above;
+    o_means_qam64   <= means_qam64;
     o_z2_mean       <= z2_mean;
     o_z4_mean       <= z4_mean;
   end
@@ -55,6 +65,9 @@ module bqk_lms_moments
     o_k_short_above <= ($urandom % 100) < above_percent;
     o_k_above       <= ($urandom % 100) < above_percent;
     o_k_bin         <= 1'($urandom);
+    o_stage_below   <= ($urandom % 100) < below_percent;
+    o_stage_above   <= ($urandom % 100) < above_percent;
+    o_means_qam64   <= 1'($urandom);
     o_z2_mean       <= LMS_Z2_W'($urandom);
     o_z4_mean       <= $urandom;
   end

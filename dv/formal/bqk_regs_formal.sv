@@ -1,7 +1,9 @@
 module bqk_regs_formal
   import bqk_pkg::*;
+  import bqk_volterra_pkg::*;
 #(
-    parameter int unsigned LANES = 14,
+    parameter int unsigned LANES    = 14,
+    parameter bit          VOLTERRA = 1'b0,
 
     localparam int unsigned CLIP_INC_W  = $clog2(LANES + 1),
     localparam int unsigned FLOOR_INC_W = $clog2(LANES + 1)
@@ -46,11 +48,42 @@ module bqk_regs_formal
   localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h010;
   localparam logic [APB_ADDR_W-1:0] ADDR_NCO_FREQ = 12'h118;
   localparam logic [APB_ADDR_W-1:0] ADDR_LMS_POWER_WINDOW = 12'h14C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_KERNEL_CTRL = 12'h170;
   localparam logic [APB_ADDR_W-1:0] ADDR_CLIP_COUNT = 12'h300;
 
   // POWER WINDOW, 16 BITS STORED AS WRITTEN
   localparam int unsigned WINDOW_BITS = 2 * WINDOW_W;
   localparam logic [WINDOW_BITS-1:0] WINDOW_RESET = 16'h8028;
+
+  // KERNEL SETTINGS, STEP STORED CLAMPED
+  localparam volterra_cfg_t KERNEL_RESET = '{
+      enable: KENABLE_RESET,
+      freeze: KFREEZE_RESET,
+      step: KSTEP_RESET
+  };
+
+  function automatic logic [APB_DATA_W-1:0] kernel_image(input volterra_cfg_t kernel);
+    logic [APB_DATA_W-1:0] image;
+    image = '0;
+    image[4:0] = kernel.step;
+    image[8] = kernel.freeze;
+    image[16] = kernel.enable;
+    return image;
+  endfunction
+
+  function automatic volterra_cfg_t kernel_written(input logic [APB_DATA_W-1:0] data);
+    volterra_cfg_t kernel;
+    kernel.enable = data[16];
+    kernel.freeze = data[8];
+    if (data[4:0] < 5'(STEP_K_MIN)) begin
+      kernel.step = 5'(STEP_K_MIN);
+    end else if (data[4:0] > 5'(STEP_K_MAX)) begin
+      kernel.step = 5'(STEP_K_MAX);
+    end else begin
+      kernel.step = data[4:0];
+    end
+    return kernel;
+  endfunction
 
   // COUNTERS IN REGISTER MAP ORDER
   localparam int unsigned COUNTERS = 6;
@@ -86,10 +119,12 @@ module bqk_regs_formal
   logic                   snap_req;
   logic [TAP_INDEX_W-1:0] snap_index;
   logic                   irq;
+  volterra_cfg_t          vol_cfg;
 
   bqk_regs #(
       .LANES   (LANES),
-      .LOW_CSPR(1'b0)
+      .LOW_CSPR(1'b0),
+      .VOLTERRA(VOLTERRA)
   ) dut (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -142,6 +177,17 @@ module bqk_regs_formal
       .i_cdc_coef_rdata_q ('0),
       .i_cdc_active_bank  (1'b0),
       .i_cdc_sat          (1'b0),
+      .o_vol_cfg          (vol_cfg),
+      .o_kernel_wr        (),
+      .o_kernel_bank      (),
+      .o_kernel_index     (),
+      .o_kernel_wdata     (),
+      .o_kernel_rd_bank   (),
+      .o_kernel_rd_index  (),
+      .i_kernel_rdata     ('0),
+      .o_ksnap_index      (),
+      .i_ksnap_data       ('0),
+      .i_kernel_sat       (1'b0),
       .o_irq              (irq)
   );
 
@@ -158,6 +204,9 @@ module bqk_regs_formal
   logic [WINDOW_BITS-1:0] window_pending;
   logic [WINDOW_BITS-1:0] window_merged;
   logic [COUNTERS-1:0][COUNT_W-1:0] count_model;
+  volterra_cfg_t    kernel_shadow;
+  volterra_cfg_t    kernel_pending;
+  logic [APB_DATA_W-1:0] kernel_merged;
 
   // APB DECODE
   logic             access;
@@ -167,6 +216,8 @@ module bqk_regs_formal
   logic             nco_write;
   logic             window_write;
   logic             window_read;
+  logic             kernel_write;
+  logic             kernel_read;
   logic             status_read;
   logic             clear_request;
   logic             count_read;
@@ -206,6 +257,8 @@ module bqk_regs_formal
   assign nco_write = access && i_pwrite && word_is(i_paddr, ADDR_NCO_FREQ);
   assign window_write = access && i_pwrite && word_is(i_paddr, ADDR_LMS_POWER_WINDOW);
   assign window_read = access && !i_pwrite && word_is(i_paddr, ADDR_LMS_POWER_WINDOW);
+  assign kernel_write = VOLTERRA && access && i_pwrite && word_is(i_paddr, ADDR_KERNEL_CTRL);
+  assign kernel_read = VOLTERRA && access && !i_pwrite && word_is(i_paddr, ADDR_KERNEL_CTRL);
   assign status_read = access && !i_pwrite && word_is(i_paddr, ADDR_STATUS);
   assign clear_request = access && i_pwrite && word_is(
       i_paddr, ADDR_CMD
@@ -224,6 +277,10 @@ module bqk_regs_formal
       window_merged[8*byte_index+:8] = i_pstrb[byte_index] ? i_pwdata[8*byte_index+:8]
                                                            : window_shadow[8*byte_index+:8];
     end
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      kernel_merged[8*byte_index+:8] = i_pstrb[byte_index] ? i_pwdata[8*byte_index+:8]
+                                                           : kernel_image(kernel_shadow)[8*byte_index+:8];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -237,6 +294,8 @@ module bqk_regs_formal
       nco_pending <= '0;
       window_shadow <= WINDOW_RESET;
       window_pending <= WINDOW_RESET;
+      kernel_shadow <= KERNEL_RESET;
+      kernel_pending <= KERNEL_RESET;
       count_model <= '0;
     end else begin
       ready <= 1'b1;
@@ -245,6 +304,7 @@ module bqk_regs_formal
         busy <= 1'b1;
         nco_pending <= nco_shadow;
         window_pending <= window_shadow;
+        kernel_pending <= kernel_shadow;
       end else if (i_apply_done) begin
         busy <= 1'b0;
       end
@@ -262,6 +322,9 @@ module bqk_regs_formal
       if (window_write) begin
         window_shadow <= window_merged;
       end
+      if (kernel_write) begin
+        kernel_shadow <= kernel_written(kernel_merged);
+      end
       for (int counter = 0; counter < COUNTERS; counter++) begin
         count_model[counter] <= count_rule(count_model[counter], increment[counter], clear_request);
       end
@@ -274,6 +337,7 @@ module bqk_regs_formal
   logic past_rst_n;
   logic past_accept;
   cfg_t past_cfg;
+  volterra_cfg_t past_vol_cfg;
   logic past_clear;
   logic [COUNTERS-1:0][COUNT_W-1:0] past_count;
   logic [COUNTERS-1:0][COUNT_W-1:0] past_count_next;
@@ -282,6 +346,7 @@ module bqk_regs_formal
     past_rst_n <= i_rst_n;
     past_accept <= apply_accept;
     past_cfg <= cfg;
+    past_vol_cfg <= vol_cfg;
     past_clear <= clear_request;
     past_count <= count;
     past_count_next <= count_next;
@@ -321,10 +386,25 @@ module bqk_regs_formal
         regs_busy_read : assert (prdata[0] == busy && !pslverr);
       end
       if (past_rst_n && !past_accept) begin
-        regs_pending_stable : assert (cfg == past_cfg);
+        regs_pending_stable : assert (cfg == past_cfg && vol_cfg == past_vol_cfg);
       end
       if (count_read) begin
         regs_count_read : assert (prdata == count_model[count_index] && !pslverr);
+      end
+    end
+  end
+
+  // The kernel settings are pending like the rest of the set
+  if (VOLTERRA) begin : g_kernel
+    always @(posedge i_clk) begin
+      if (started && i_rst_n) begin
+        regs_kernel_pending : assert (vol_cfg == kernel_pending);
+        lemma_kernel_shadow : assert (dut.u_shadow.g_kernel.kernel_r == kernel_shadow);
+        cover_kernel_apply : cover (apply_accept && kernel_shadow != kernel_pending);
+        cover_kernel_step_clamped : cover (kernel_write && i_pstrb[0] && i_pwdata[4:0] > 5'(STEP_K_MAX));
+      end
+      if (started && kernel_read) begin
+        regs_kernel_read : assert (prdata == kernel_image(kernel_shadow) && !pslverr);
       end
     end
   end
@@ -411,8 +491,18 @@ module bqk_regs_formal
   else $error("formal regs: STATUS.APPLY_BUSY disagrees with the apply rule");
 
   regs_pending_stable :
-  assert property (disable iff (!i_rst_n) !apply_accept |=> $stable(cfg))
+  assert property (disable iff (!i_rst_n) !apply_accept |=> $stable(cfg) && $stable(vol_cfg))
   else $error("formal regs: pending set changed without an accepted APPLY");
+
+  if (VOLTERRA) begin : g_kernel
+    regs_kernel_pending :
+    assert property (disable iff (!i_rst_n) vol_cfg == kernel_pending)
+    else $error("formal regs: pending kernel settings are not the shadow of the last APPLY");
+
+    regs_kernel_read :
+    assert property (kernel_read |-> prdata == kernel_image(kernel_shadow) && !pslverr)
+    else $error("formal regs: KERNEL_CTRL read disagrees with the written value");
+  end
 
   regs_count_read :
   assert property (count_read |-> prdata == count_model[count_index] && !pslverr)

@@ -55,6 +55,39 @@ module bqk_regs_formal_tb;
       .i_mode_hold    (events[15])
   );
 
+  // The kernel build takes the same stimulus
+  bqk_regs_formal #(
+      .LANES   (LANES),
+      .VOLTERRA(1'b1)
+  ) kernel_harness (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_psel         (psel),
+      .i_penable      (penable),
+      .i_pwrite       (pwrite),
+      .i_paddr        (paddr),
+      .i_pwdata       (pwdata),
+      .i_pstrb        (pstrb),
+      .i_apply_done   (apply_done),
+      .i_active_bank  (active_bank),
+      .i_snap_done    (snap_done),
+      .i_snap_data    (events),
+      .i_clip_count   (INC_W'(events[4:1])),
+      .i_floor_count  (INC_W'(events[8:5])),
+      .i_lost_valid   (events[9]),
+      .i_drop         (events[10]),
+      .i_slip         (events[11]),
+      .i_mode_change  (events[12]),
+      .i_tap_sat      (events[13]),
+      .i_agc_gain     (events[GAIN_W-1:0]),
+      .i_carrier_level(events[FIELD_W-1:0]),
+      .i_mse          (events[MSE_W-1:0]),
+      .i_snr_db       (events[31:16]),
+      .i_cpr_phase    (events[PHASE_W-1:0]),
+      .i_dd_mode      (events[14]),
+      .i_mode_hold    (events[15])
+  );
+
   function automatic logic chance(input int unsigned percent);
     return ($urandom % 100) < percent;
   endfunction
@@ -97,6 +130,7 @@ module bqk_regs_formal_tb;
   int unsigned cleared_at_maximum = 0;
   int unsigned maximum_reads = 0;
   int unsigned window_reads = 0;
+  int unsigned kernel_reads = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -107,6 +141,7 @@ module bqk_regs_formal_tb;
       busy_reads <= busy_reads + int'(harness.status_read && harness.busy);
       maximum_reads <= maximum_reads + int'(harness.count_read && harness.prdata == '1);
       window_reads <= window_reads + int'(harness.window_read);
+      kernel_reads <= kernel_reads + int'(kernel_harness.kernel_read);
       for (int counter = 0; counter < COUNTERS; counter++) begin
         if (harness.count[counter] == '1 && harness.increment[counter] != '0) begin
           if (harness.clear_request) begin
@@ -140,12 +175,18 @@ module bqk_regs_formal_tb;
       end
     end
     harness.count_load = 1'b1;
+    kernel_harness.count_load = 1'b1;
     force harness.dut.u_counters.count_r = load_value;
     force harness.count_model = load_value;
+    force kernel_harness.dut.u_counters.count_r = load_value;
+    force kernel_harness.count_model = load_value;
     release harness.dut.u_counters.count_r;
     release harness.count_model;
+    release kernel_harness.dut.u_counters.count_r;
+    release kernel_harness.count_model;
     @(negedge clk);
     harness.count_load = 1'b0;
+    kernel_harness.count_load = 1'b0;
   endtask
 
   // APB TRANSFERS
@@ -188,7 +229,8 @@ module bqk_regs_formal_tb;
         2: transfer(1'b1, 12'h008, 32'(chance(50)), 4'hF);
         3, 4: transfer(1'b0, 12'h010, '0, '0);
         5: transfer(1'b1, 12'h118, $urandom, 4'($urandom));
-        6: transfer(chance(50), chance(50) ? 12'h118 : 12'h14C, $urandom, 4'($urandom));
+        6: transfer(chance(50), chance(50) ? 12'h118 : chance(50) ? 12'h14C : 12'h170, $urandom,
+                    4'($urandom));
         default: begin
           if (chance(50)) begin
             transfer(1'b0, 12'h300 + 12'(4 * ($urandom % COUNTERS)), '0, '0);
@@ -212,12 +254,12 @@ module bqk_regs_formal_tb;
     end
 
     $display(
-        "formal regs testbench: %0d applies, %0d ignored, %0d in soft reset, %0d returned in soft reset, %0d busy reads, %0d events held at the maximum, %0d clears at the maximum, %0d reads of a maximum, %0d power window reads",
+        "formal regs testbench: %0d applies, %0d ignored, %0d in soft reset, %0d returned in soft reset, %0d busy reads, %0d events held at the maximum, %0d clears at the maximum, %0d reads of a maximum, %0d power window reads, %0d kernel settings reads",
         accepted, ignored, accepted_in_soft_rst, done_in_soft_rst, busy_reads, held_at_maximum,
-        cleared_at_maximum, maximum_reads, window_reads);
+        cleared_at_maximum, maximum_reads, window_reads, kernel_reads);
     if (accepted == 0 || ignored == 0 || accepted_in_soft_rst == 0 || done_in_soft_rst == 0
         || busy_reads == 0 || held_at_maximum == 0 || cleared_at_maximum == 0
-        || maximum_reads == 0 || window_reads == 0) begin
+        || maximum_reads == 0 || window_reads == 0 || kernel_reads == 0) begin
       $error("formal regs testbench: stimulus missed an event class");
     end
     $finish;

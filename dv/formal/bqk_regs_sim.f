@@ -1,5 +1,6 @@
 rtl/bqk_pkg.sv
 rtl/bqk_cdc_pkg.sv
+rtl/bqk_volterra_pkg.sv
 rtl/bqk_regs_counters.sv
 rtl/bqk_regs_shadow.sv
 rtl/bqk_regs.sv

@@ -1,6 +1,8 @@
 [tasks]
 prove
 lowcspr
+kernel
+kernel_lowcspr
 
 [options]
 timeout 1800
@@ -11,8 +13,10 @@ depth 12
 smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL --top bqk_tag_formal regfile_ports.sv bqk_pkg.sv bqk_lms_pkg.sv bqk_cdc_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_rings.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_moments.sv bqk_lms_mode.sv bqk_lms_guard.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_top.sv bqk_tag_formal.sv
-lowcspr: read_slang -D SYNTHESIS -D FORMAL -G LOW_CSPR=1 --top bqk_tag_formal regfile_ports.sv bqk_pkg.sv bqk_lms_pkg.sv bqk_cdc_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_rings.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_moments.sv bqk_lms_mode.sv bqk_lms_guard.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_top.sv bqk_tag_formal.sv
+prove: read_slang -D SYNTHESIS -D FORMAL --top bqk_tag_formal regfile_ports.sv bqk_pkg.sv bqk_lms_pkg.sv bqk_cdc_pkg.sv bqk_volterra_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank_kernel.sv bqk_tap_bank.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_product.sv bqk_lms_square.sv bqk_lms_complex_product.sv bqk_lms_weighted_sum.sv bqk_lms_guard_moment.sv bqk_lms_rings.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_moments.sv bqk_lms_mode.sv bqk_lms_guard.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_top.sv bqk_tag_formal.sv
+lowcspr: read_slang -D SYNTHESIS -D FORMAL -G LOW_CSPR=1 --top bqk_tag_formal regfile_ports.sv bqk_pkg.sv bqk_lms_pkg.sv bqk_cdc_pkg.sv bqk_volterra_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank_kernel.sv bqk_tap_bank.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_product.sv bqk_lms_square.sv bqk_lms_complex_product.sv bqk_lms_weighted_sum.sv bqk_lms_guard_moment.sv bqk_lms_rings.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_moments.sv bqk_lms_mode.sv bqk_lms_guard.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_top.sv bqk_tag_formal.sv
+kernel: read_slang -D SYNTHESIS -D FORMAL -G VOLTERRA=1 --top bqk_tag_formal regfile_ports.sv bqk_pkg.sv bqk_lms_pkg.sv bqk_cdc_pkg.sv bqk_volterra_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank_kernel.sv bqk_tap_bank.sv bqk_volterra_lag.sv bqk_volterra_symbol.sv bqk_volterra.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_product.sv bqk_lms_square.sv bqk_lms_complex_product.sv bqk_lms_weighted_sum.sv bqk_lms_guard_moment.sv bqk_lms_rings.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_moments.sv bqk_lms_mode.sv bqk_lms_guard.sv bqk_lms_kernel_lag.sv bqk_lms_kernel_square.sv bqk_lms_kernel_rotate.sv bqk_lms_kernel_phase.sv bqk_lms_kernel_correlate.sv bqk_lms_kernel_norm.sv bqk_lms_kernel_update.sv bqk_lms_kernel_line.sv bqk_lms_kernel.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_top.sv bqk_tag_formal.sv
+kernel_lowcspr: read_slang -D SYNTHESIS -D FORMAL -G VOLTERRA=1 -G LOW_CSPR=1 --top bqk_tag_formal regfile_ports.sv bqk_pkg.sv bqk_lms_pkg.sv bqk_cdc_pkg.sv bqk_volterra_pkg.sv bqk_ram_1r1w.sv bqk_regs_counters.sv bqk_regs_shadow.sv bqk_regs.sv bqk_agc.sv bqk_ingress.sv bqk_halfband_lane.sv bqk_interp.sv bqk_decim.sv bqk_log_table.sv bqk_log.sv bqk_hilbert_lane.sv bqk_hilbert.sv bqk_exp_table.sv bqk_sincos_table.sv bqk_sincos.sv bqk_field.sv bqk_carrier.sv bqk_nco.sv bqk_tap_bank_kernel.sv bqk_tap_bank.sv bqk_volterra_lag.sv bqk_volterra_symbol.sv bqk_volterra.sv bqk_ffe_symbol.sv bqk_ffe.sv bqk_cpr_sin_table.sv bqk_cpr.sv bqk_lms_product.sv bqk_lms_square.sv bqk_lms_complex_product.sv bqk_lms_weighted_sum.sv bqk_lms_guard_moment.sv bqk_lms_rings.sv bqk_lms_error.sv bqk_lms_gradient.sv bqk_lms_power.sv bqk_lms_block_power.sv bqk_lms_moments.sv bqk_lms_mode.sv bqk_lms_guard.sv bqk_lms_kernel_lag.sv bqk_lms_kernel_square.sv bqk_lms_kernel_rotate.sv bqk_lms_kernel_phase.sv bqk_lms_kernel_correlate.sv bqk_lms_kernel_norm.sv bqk_lms_kernel_update.sv bqk_lms_kernel_line.sv bqk_lms_kernel.sv bqk_lms.sv bqk_mse_log_table.sv bqk_mse_recip_table.sv bqk_mse.sv bqk_demap_region_table.sv bqk_demap.sv bqk_out_fifo.sv bqk_out.sv bqk_top.sv bqk_tag_formal.sv
 prep -flatten -top bqk_tag_formal
 
 [files]
@@ -20,6 +24,7 @@ syn/regfile_ports.sv
 rtl/bqk_pkg.sv
 rtl/bqk_lms_pkg.sv
 rtl/bqk_cdc_pkg.sv
+rtl/bqk_volterra_pkg.sv
 rtl/bqk_ram_1r1w.sv
 rtl/bqk_regs_counters.sv
 rtl/bqk_regs_shadow.sv
@@ -39,11 +44,20 @@ rtl/bqk_sincos.sv
 rtl/bqk_field.sv
 rtl/bqk_carrier.sv
 rtl/bqk_nco.sv
+rtl/bqk_tap_bank_kernel.sv
 rtl/bqk_tap_bank.sv
+rtl/bqk_volterra_lag.sv
+rtl/bqk_volterra_symbol.sv
+rtl/bqk_volterra.sv
 rtl/bqk_ffe_symbol.sv
 rtl/bqk_ffe.sv
 rtl/bqk_cpr_sin_table.sv
 rtl/bqk_cpr.sv
+rtl/bqk_lms_product.sv
+rtl/bqk_lms_square.sv
+rtl/bqk_lms_complex_product.sv
+rtl/bqk_lms_weighted_sum.sv
+rtl/bqk_lms_guard_moment.sv
 rtl/bqk_lms_rings.sv
 rtl/bqk_lms_error.sv
 rtl/bqk_lms_gradient.sv
@@ -52,6 +66,15 @@ rtl/bqk_lms_block_power.sv
 rtl/bqk_lms_moments.sv
 rtl/bqk_lms_mode.sv
 rtl/bqk_lms_guard.sv
+rtl/bqk_lms_kernel_lag.sv
+rtl/bqk_lms_kernel_square.sv
+rtl/bqk_lms_kernel_rotate.sv
+rtl/bqk_lms_kernel_phase.sv
+rtl/bqk_lms_kernel_correlate.sv
+rtl/bqk_lms_kernel_norm.sv
+rtl/bqk_lms_kernel_update.sv
+rtl/bqk_lms_kernel_line.sv
+rtl/bqk_lms_kernel.sv
 rtl/bqk_lms.sv
 rtl/bqk_mse_log_table.sv
 rtl/bqk_mse_recip_table.sv

@@ -1,8 +1,10 @@
 module bqk_tag_formal
   import bqk_pkg::*;
+  import bqk_volterra_pkg::*;
 #(
     parameter int unsigned LANES    = 14,
-    parameter bit          LOW_CSPR = 1'b0
+    parameter bit          LOW_CSPR = 1'b0,
+    parameter bit          VOLTERRA = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -36,7 +38,7 @@ module bqk_tag_formal
   localparam int unsigned AT_NCO = AT_CARRIER + 1;
   localparam int unsigned AT_DECIM = AT_NCO + 8;
   localparam int unsigned AT_FFE = AT_DECIM + DECIM_LATENCY;
-  localparam int unsigned AT_CPR = AT_FFE + 7;
+  localparam int unsigned AT_CPR = AT_FFE + ffe_latency(VOLTERRA);
   localparam int unsigned AT_DEMAP = AT_CPR + 4;
   localparam int unsigned T_TAG = AT_DEMAP + 4;
 
@@ -53,7 +55,8 @@ module bqk_tag_formal
 
   bqk_top #(
       .LANES   (LANES),
-      .LOW_CSPR(LOW_CSPR)
+      .LOW_CSPR(LOW_CSPR),
+      .VOLTERRA(VOLTERRA)
   ) dut (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -97,6 +100,37 @@ module bqk_tag_formal
   logic [T_TAG:0] expected;
   assign expected = {issued[T_TAG-1:0], tag};
 
+  // KERNEL SETTINGS IN USE
+  // The FFE takes ENABLE and the LMS engine the whole set with their own
+  // tag, both from the pending set of the register unit.
+  localparam volterra_cfg_t KERNEL_RESET = '{
+      enable: KENABLE_RESET,
+      freeze: KFREEZE_RESET,
+      step: KSTEP_RESET
+  };
+
+  volterra_cfg_t pending_kernel;
+  volterra_cfg_t past_pending_kernel;
+  logic          enable_model;
+  volterra_cfg_t lms_kernel_model;
+
+  assign pending_kernel = dut.vol_cfg;
+
+  always_ff @(posedge i_clk) begin
+    past_pending_kernel <= pending_kernel;
+    if (!i_rst_n) begin
+      enable_model <= KENABLE_RESET;
+      lms_kernel_model <= KERNEL_RESET;
+    end else begin
+      if (expected[AT_FFE]) begin
+        enable_model <= pending_kernel.enable;
+      end
+      if (expected[AT_DEMAP]) begin
+        lms_kernel_model <= pending_kernel;
+      end
+    end
+  end
+
 `ifdef FORMAL
 
   // START IN RESET
@@ -136,6 +170,23 @@ module bqk_tag_formal
       if (started && i_rst_n) begin
         tag_interp : assert (dut.gen_interp.u_interp.i_apply == expected[AT_INTERP]);
         tag_decim : assert (dut.gen_decim.u_decim.i_apply == expected[AT_DECIM]);
+      end
+    end
+  end
+
+  // A tag in flight sees the pending set it left with. The lemmas tie the
+  // register unit's busy flag to the tag history for the induction.
+  if (VOLTERRA) begin : g_kernel
+    always @(posedge i_clk) begin
+      if (started && i_rst_n) begin
+        tag_volterra : assert (dut.u_ffe.g_volterra.u_volterra.i_apply == expected[AT_FFE]);
+        kernel_enable_in_use : assert (dut.u_ffe.g_volterra.u_volterra.enable_r == enable_model);
+        kernel_lms_in_use : assert (dut.u_lms.g_volterra.u_kernel.cfg_r == lms_kernel_model);
+        if (expected[T_TAG:1] != '0) begin
+          kernel_pending_held : assert (pending_kernel == past_pending_kernel);
+        end
+        lemma_one_tag : assert ((expected & (expected - 1'b1)) == '0);
+        lemma_busy : assert (dut.u_regs.apply_busy_r == (expected != '0));
       end
     end
   end
@@ -214,6 +265,24 @@ module bqk_tag_formal
     tag_decim :
     assert property (disable iff (!i_rst_n) dut.gen_decim.u_decim.i_apply == expected[AT_DECIM])
     else $error("formal tag: decimator tag is off its cycle");
+  end
+
+  if (VOLTERRA) begin : g_kernel
+    tag_volterra :
+    assert property (disable iff (!i_rst_n) dut.u_ffe.g_volterra.u_volterra.i_apply == expected[AT_FFE])
+    else $error("formal tag: kernel tag is off its cycle");
+
+    kernel_enable_in_use :
+    assert property (disable iff (!i_rst_n) ##1 dut.u_ffe.g_volterra.u_volterra.enable_r == enable_model)
+    else $error("formal tag: kernel enable in use is not the one its tag carried");
+
+    kernel_lms_in_use :
+    assert property (disable iff (!i_rst_n) ##1 dut.u_lms.g_volterra.u_kernel.cfg_r == lms_kernel_model)
+    else $error("formal tag: kernel step or freeze in use is not the one its tag carried");
+
+    kernel_pending_held :
+    assert property (disable iff (!i_rst_n) expected[T_TAG:1] != '0 |-> $stable(pending_kernel))
+    else $error("formal tag: pending kernel settings changed while a tag was in flight");
   end
 
 `endif

@@ -7,6 +7,8 @@ module bqk_tag_formal_tb;
   localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
   localparam logic [APB_ADDR_W-1:0] ADDR_CMD = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] ADDR_NCO_FREQ = 12'h118;
+  localparam logic [APB_ADDR_W-1:0] ADDR_KERNEL_CTRL = 12'h170;
+  localparam int unsigned BUILDS = 4;
 
   // STIMULUS
   logic                   clk = 1'b0;
@@ -23,11 +25,13 @@ module bqk_tag_formal_tb;
 
   always #1 clk = ~clk;
 
-  // Both builds take the same stimulus
-  for (genvar build = 0; build < 2; build++) begin : g_build
+  // Every build takes the same stimulus: 2-sps, low-CSPR, and both with the
+  // kernel
+  for (genvar build = 0; build < BUILDS; build++) begin : g_build
     bqk_tag_formal #(
         .LANES   (LANES),
-        .LOW_CSPR(build == 1)
+        .LOW_CSPR(build % 2 == 1),
+        .VOLTERRA(build >= 2)
     ) harness (
         .i_clk      (clk),
         .i_rst_n    (rst_n),
@@ -48,24 +52,24 @@ module bqk_tag_formal_tb;
   endfunction
 
   // EVENT COUNTS
-  int unsigned issued              [2] = '{0, 0};
-  int unsigned returned            [2] = '{0, 0};
-  int unsigned returned_in_soft_rst[2] = '{0, 0};
+  int unsigned issued              [BUILDS] = '{default: 0};
+  int unsigned returned            [BUILDS] = '{default: 0};
+  int unsigned returned_in_soft_rst[BUILDS] = '{default: 0};
   int unsigned resets = 0;
   logic        ready;
 
-  assign ready = g_build[0].harness.pready && g_build[1].harness.pready;
+  assign ready = g_build[0].harness.pready && g_build[1].harness.pready
+      && g_build[2].harness.pready && g_build[3].harness.pready;
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      issued[0] <= issued[0] + int'(g_build[0].harness.dut.u_regs.o_apply);
-      issued[1] <= issued[1] + int'(g_build[1].harness.dut.u_regs.o_apply);
-      returned[0] <= returned[0] + int'(g_build[0].harness.dut.u_regs.i_apply_done);
-      returned[1] <= returned[1] + int'(g_build[1].harness.dut.u_regs.i_apply_done);
-      returned_in_soft_rst[0] <= returned_in_soft_rst[0] + int'(g_build[0].harness.dut.u_regs.i_apply_done
-          && g_build[0].harness.dut.u_regs.o_soft_rst);
-      returned_in_soft_rst[1] <= returned_in_soft_rst[1] + int'(g_build[1].harness.dut.u_regs.i_apply_done
-          && g_build[1].harness.dut.u_regs.o_soft_rst);
+  for (genvar build = 0; build < BUILDS; build++) begin : g_count
+    always @(posedge clk) begin
+      if (rst_n) begin
+        issued[build] <= issued[build] + int'(g_build[build].harness.dut.u_regs.o_apply);
+        returned[build] <= returned[build] + int'(g_build[build].harness.dut.u_regs.i_apply_done);
+        returned_in_soft_rst[build] <= returned_in_soft_rst[build]
+            + int'(g_build[build].harness.dut.u_regs.i_apply_done
+                   && g_build[build].harness.dut.u_regs.o_soft_rst);
+      end
     end
   end
 
@@ -116,17 +120,22 @@ module bqk_tag_formal_tb;
       case ($urandom % 8)
         0, 1, 2: write(ADDR_CMD, 32'h1);
         3: write(ADDR_CTRL, 32'(chance(50)));
-        4: write(ADDR_NCO_FREQ, $urandom);
+        4: write(chance(50) ? ADDR_NCO_FREQ : ADDR_KERNEL_CTRL, $urandom);
         default: repeat (1 + $urandom % 20) @(negedge clk);
       endcase
     end
 
     $display(
-        "formal tag testbench: %0d and %0d tags issued, %0d and %0d returned, %0d and %0d returned in soft reset (2-sps and low-CSPR builds), %0d resets",
-        issued[0], issued[1], returned[0], returned[1], returned_in_soft_rst[0],
-        returned_in_soft_rst[1], resets);
-    if (returned[0] == 0 || returned[1] == 0 || returned_in_soft_rst[0] == 0
-        || returned_in_soft_rst[1] == 0 || resets == 0) begin
+        "formal tag testbench: %0d, %0d, %0d and %0d tags issued, %0d, %0d, %0d and %0d returned, %0d, %0d, %0d and %0d returned in soft reset (2-sps, low-CSPR and both with the kernel), %0d resets",
+        issued[0], issued[1], issued[2], issued[3], returned[0], returned[1], returned[2],
+        returned[3], returned_in_soft_rst[0], returned_in_soft_rst[1], returned_in_soft_rst[2],
+        returned_in_soft_rst[3], resets);
+    for (int build = 0; build < BUILDS; build++) begin
+      if (returned[build] == 0 || returned_in_soft_rst[build] == 0) begin
+        $error("formal tag testbench: stimulus missed an event class in build %0d", build);
+      end
+    end
+    if (resets == 0) begin
       $error("formal tag testbench: stimulus missed an event class");
     end
     $finish;

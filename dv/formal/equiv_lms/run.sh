@@ -21,9 +21,13 @@ done
 
 # UNIT MODULE
 # A unit whose places came out as several modules would leave some unproved,
-# so it stops the run.
+# so it stops the run. The LMS products kept as modules of their own come
+# with it, and are flattened into it.
 awk -v unit="$unit" -v file="$work/module.v" '
-  /^module / { name = $2; sub(/\(.*/, "", name); sub(/^\\/, "", name); keep = (name == unit) }
+  /^module / {
+    name = $2; sub(/\(.*/, "", name); sub(/^\\/, "", name)
+    keep = (name == unit) || (name ~ /^bqk_lms_(product|square|complex_product|weighted_sum|guard_moment)/)
+  }
   keep { print > file }
   /^endmodule/ { keep = 0 }
 ' "$netlist"
