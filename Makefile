@@ -7,10 +7,12 @@ SUITE_TIMEOUT ?= 900
 TARGETS_TIMEOUT ?= 3600
 
 # Each configuration is a comma-separated list of top-level parameters, and
-# LOW_CSPR=1 selects the low-CSPR file list. Both lists carry the compensator,
-# so CDC=1 only sets the parameter.
+# LOW_CSPR=1 selects the low-CSPR file list. Both lists carry the compensator
+# and the Volterra kernel, so CDC=1 and VOLTERRA=1 only set the parameter.
 LINT_CONFIGS ?= LANES=14 LANES=140 LANES=14,LOW_CSPR=1 LANES=140,LOW_CSPR=1 \
-	LANES=14,CDC=1 LANES=140,CDC=1 LANES=14,LOW_CSPR=1,CDC=1 LANES=140,LOW_CSPR=1,CDC=1
+	LANES=14,CDC=1 LANES=140,CDC=1 LANES=14,LOW_CSPR=1,CDC=1 LANES=140,LOW_CSPR=1,CDC=1 \
+	LANES=14,VOLTERRA=1 LANES=140,VOLTERRA=1 LANES=14,LOW_CSPR=1,VOLTERRA=1 \
+	LANES=140,LOW_CSPR=1,VOLTERRA=1
 LOW_CSPR_FILE_LIST ?= rtl/bqk_lowcspr.f
 SYNTH_LANES ?= 140
 # The timing build aims at 98 % of the period, so that the layout estimate
@@ -57,7 +59,8 @@ config_file_list = $(if $(filter LOW_CSPR=1,$(call config_words,$(1))),$(LOW_CSP
 # take a token of make's jobserver for each simulation, so that no more than
 # JOBS of them run at once. The apply tag's proofs are named first, because
 # the low-CSPR proofs, which read the whole top, are the longest single jobs of ci.
-CI_CHECKS = formal-tag-lowcspr formal-cdc_tag-lowcspr formal-tag-prove formal-cdc_tag-prove test coverage formal mutants lint elab
+CI_CHECKS = formal-tag-kernel_lowcspr formal-tag-lowcspr formal-cdc_tag-lowcspr formal-tag-kernel \
+	formal-tag-prove formal-cdc_tag-prove test coverage formal mutants lint elab
 
 ci:
 	$(MAKE) -j$(JOBS) --keep-going --output-sync=target --no-print-directory $(CI_CHECKS)
@@ -117,11 +120,19 @@ targets: check-tools
 # start-up case of the study misses, and cdc-startup while a case behind the
 # 80 km bank misses: the convergence from the firmware preload, the hold of
 # the least-squares taps or the reset start, on five sampling phases of each
-# compensated build.
-.PHONY: lms-startup cdc-startup cdc-stage-cost field-budget floor-sweep
+# compensated build. volterra-study fails when the float receiver misses the
+# release's accuracy figures, the fixed-point kernel loses more than 0.1 dB of
+# the float kernel's gain, or a step pair is unstable at the loop delay of a
+# VOLTERRA build. cma-startup fails while a 64-QAM start with the
+# constant-modulus stage misses, at 140 lanes or in the reset start at 14.
+.PHONY: lms-startup cdc-startup cdc-stage-cost field-budget floor-sweep volterra-study \
+  cma-startup
 
 lms-startup:
 	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/lms_startup.py --build $(BUILD)/lms-startup
+
+cma-startup:
+	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/cma_startup.py --build $(BUILD)/cma-startup
 
 cdc-startup:
 	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/cdc_startup.py --build $(BUILD)/cdc-startup
@@ -144,6 +155,11 @@ field-budget:
 floor-sweep:
 	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/floor_sweep.py --cache $(BUILD)/stimulus
 
+VOLTERRA_D_LMS = 20
+volterra-study:
+	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/volterra_study.py --build $(BUILD)/volterra-study \
+	  --delay $(VOLTERRA_D_LMS) --delay-low-cspr $(VOLTERRA_D_LMS)
+
 mutants: check-tools
 	$(SIM_ENV) $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants \
 	  -j $(JOBS) --timeout $(SUITE_TIMEOUT)
@@ -159,12 +175,13 @@ mutants-slow: check-tools
 
 # COVERAGE
 # Coverage runs every 14-lane suite of both builds, with and without the
-# compensator, and the FFT unit suites on Verilator. The 140-lane suites are
-# left out. Verilator writes the line and branch data as lcov's format, and
-# lcov holds the merged total against COVERAGE_MIN in percent, and also the
-# total of each build (the suites of one file list) on the RTL files of its
-# list, with the data of the whole run. A failed suite, a tool error or a
-# cover point that is not hit and not listed fails the target.
+# compensator and with the kernel, the kernel's unit suite and the FFT unit
+# suites on Verilator. The 140-lane suites are left out. Verilator writes the
+# line and branch data as lcov's format, and lcov holds the merged total
+# against COVERAGE_MIN in percent, and also the total of each build (the
+# suites of one file list) on the RTL files of its list, with the data of the
+# whole run. A failed suite, a tool error or a cover point that is not hit and
+# not listed fails the target.
 COVERAGE_MIN ?= 90
 # Verilator counts a branch for every parameter set of a module, so the
 # constant functions of the compensator's products and the FFT's choices on
@@ -195,11 +212,12 @@ coverage: check-file-list
 # The compensator's bank select is proved on the unit alone at 8, 64 and 256
 # points and through the top of each compensated build at 14 lanes. The LMS
 # mode hold is proved on the mode switch alone at 140 lanes, where a hold is
-# shortest.
+# shortest. The kernel tasks prove the register unit and the tag of each
+# VOLTERRA build with the kernel's settings added.
 FORMAL_UNITS = out regs tag cdc_tag lms_mode
 FORMAL_TASKS_out = prove cover
-FORMAL_TASKS_regs = prove cover
-FORMAL_TASKS_tag = prove lowcspr
+FORMAL_TASKS_regs = prove cover kernel kernel_cover
+FORMAL_TASKS_tag = prove lowcspr kernel kernel_lowcspr
 FORMAL_TASKS_cdc_tag = unit unit14 unit140 cover prove lowcspr
 FORMAL_TASKS_lms_mode = prove cover
 FORMAL_RANDOM_out = bqk_out
@@ -260,6 +278,10 @@ VARIANT_FILE_LIST_2sps_cdc = $(FILE_LIST)
 VARIANT_PARAMETERS_2sps_cdc = CDC=1
 VARIANT_FILE_LIST_lowcspr_cdc = $(LOW_CSPR_FILE_LIST)
 VARIANT_PARAMETERS_lowcspr_cdc = LOW_CSPR=1 CDC=1
+VARIANT_FILE_LIST_2sps_volterra = $(FILE_LIST)
+VARIANT_PARAMETERS_2sps_volterra = VOLTERRA=1
+VARIANT_FILE_LIST_lowcspr_volterra = $(LOW_CSPR_FILE_LIST)
+VARIANT_PARAMETERS_lowcspr_volterra = LOW_CSPR=1 VOLTERRA=1
 VARIANT_FILE_LIST = $(VARIANT_FILE_LIST_$(BUILD_VARIANT))
 VARIANT_PARAMETERS = $(VARIANT_PARAMETERS_$(BUILD_VARIANT))
 VARIANT_SOURCES = $(shell grep -v -e '^[[:space:]]*//' -e '^[[:space:]]*$$' $(VARIANT_FILE_LIST) 2> /dev/null)
@@ -275,7 +297,7 @@ PNR_RESULTS = $(PNR_BUILD)/results/asap7/$(PNR_NICKNAME)/base
 .PHONY: check-variant equiv gatesim
 
 check-variant:
-	@test -n "$(VARIANT_FILE_LIST)" || { echo "error: BUILD_VARIANT must be 2sps, lowcspr, 2sps_cdc or lowcspr_cdc"; exit 1; }
+	@test -n "$(VARIANT_FILE_LIST)" || { echo "error: BUILD_VARIANT must be 2sps, lowcspr, 2sps_cdc, lowcspr_cdc, 2sps_volterra or lowcspr_volterra"; exit 1; }
 	@test -f $(VARIANT_FILE_LIST) || { echo "error: $(VARIANT_FILE_LIST) is missing"; exit 1; }
 
 # The layout build also keeps the stages of synthesis for the equivalence
@@ -376,21 +398,28 @@ equiv: | check-variant check-tools
 # the parameters of its place, the top's glue with the units as boxes, and the
 # flat netlist of make pnr against the kept one. Each unit is also synthesized
 # alone with the same settings, whose stages guide the proof of its module.
-# The FFE's symbol slices, the LMS engine's parts and the compensator's FFTs,
-# FFT stages, bank and products are kept too, because neither the FFE nor the
-# LMS engine as one unit was proved within its budget.
+# The FFE's symbol slices, the LMS engine's parts and products and the
+# compensator's FFTs, FFT stages, bank and products are kept too, because
+# neither the FFE nor the LMS engine as one unit was proved within its budget.
+# The flat netlist is needed only by the flat job.
 EQ_LOW_CSPR = $(if $(filter LOW_CSPR=1,$(VARIANT_PARAMETERS)),1,0)
 EQ_CDC = $(if $(filter CDC=1,$(VARIANT_PARAMETERS)),1,0)
 EQ_RLANES = $(if $(filter 1,$(EQ_LOW_CSPR)),$(shell expr 2 \* $(PNR_LANES)),$(PNR_LANES))
 EQ_UNITS = bqk_regs bqk_ingress bqk_log bqk_hilbert bqk_field bqk_carrier bqk_nco \
 	bqk_tap_bank bqk_ffe bqk_ffe_symbol bqk_cpr bqk_lms bqk_lms_mode bqk_lms_rings \
-	bqk_lms_error bqk_lms_power bqk_lms_gradient bqk_lms_guard bqk_mse bqk_demap bqk_out \
+	bqk_lms_error bqk_lms_power bqk_lms_gradient bqk_lms_guard $(EQ_LMS_PRODUCTS) \
+	bqk_mse bqk_demap bqk_out \
 	$(if $(filter 1,$(EQ_LOW_CSPR)),bqk_interp bqk_decim) \
-	$(if $(filter 1,$(EQ_CDC)),bqk_cdc $(EQ_UNITS_BY_PLACE))
-# Units whose parameters are derived inside the compensator, or that take
-# several sets of them. Their parameters are read from the reference of the
-# top with each as a box, and the script synthesizes each set alone.
-EQ_UNITS_BY_PLACE = bqk_fft bqk_fft_stage bqk_cdc_bank bqk_cdc_product
+	$(if $(filter 1,$(EQ_CDC)),bqk_cdc $(EQ_CDC_PARTS))
+# Units whose parameters are derived inside the compensator or the LMS
+# engine, or that take several sets of them. Their parameters are read from
+# the reference of the top with each as a box, and the script synthesizes
+# each set alone. The LMS engine's products are kept in every build, so
+# that no multiply is left inside the proof of an LMS part.
+EQ_CDC_PARTS = bqk_fft bqk_fft_stage bqk_cdc_bank bqk_cdc_product
+EQ_LMS_PRODUCTS = bqk_lms_product bqk_lms_square bqk_lms_complex_product \
+	bqk_lms_weighted_sum bqk_lms_guard_moment
+EQ_UNITS_BY_PLACE = $(EQ_CDC_PARTS) $(EQ_LMS_PRODUCTS)
 # Parameters of the other units as their parents set them. The reconstruction
 # runs at twice the lane count in the low-CSPR builds, and the LMS engine's
 # error symbols and gradient depth come from bqk_pkg.
@@ -411,7 +440,8 @@ eq_unit_parameters = $(strip $(if $(filter undefined,$(origin EQ_UNIT_PARAMETERS
 	$(EQ_UNIT_PARAMETERS),$(EQ_UNIT_PARAMETERS_$(1))))
 EQ_HIER_NETLIST = $(SYNTH_BUILD)/hier_lanes$(PNR_LANES)/$(TOP).v
 EQ_UNIT_BUILD = $(SYNTH_BUILD)/alone_lanes$(PNR_LANES)
-EQ_UNIT_NETLISTS = $(foreach unit,$(filter-out $(EQ_UNITS_BY_PLACE),$(EQ_UNITS)), \
+# Only the units to be proved are synthesized alone.
+EQ_UNIT_NETLISTS = $(foreach unit,$(filter-out $(EQ_UNITS_BY_PLACE),$(or $(EQ_UNITS_ONLY),$(EQ_UNITS))), \
 	$(EQ_UNIT_BUILD)/$(unit)/$(unit).v)
 EQ_UNIT_THREADS ?= 2
 
@@ -434,10 +464,12 @@ $(foreach unit,$(filter-out $(EQ_UNITS_BY_PLACE),$(EQ_UNITS)),$(eval $(call eq_u
 .PHONY: equiv-units
 
 equiv-units: $(EQ_HIER_NETLIST) $(EQ_UNIT_NETLISTS) | check-variant check-tools
-	@test -f $(PNR_NETLIST) || { echo "error: $(PNR_NETLIST) is missing, synthesize it first"; exit 1; }
-	@for source in $(VARIANT_SOURCES); do \
-	  test $(PNR_NETLIST) -nt $$source || { echo "error: $(PNR_NETLIST) is older than $$source"; exit 1; }; \
-	done
+	@case " $(EQ_UNITS_JOBS) " in *" flat "*) \
+	  test -f $(PNR_NETLIST) || { echo "error: $(PNR_NETLIST) is missing, synthesize it first"; exit 1; }; \
+	  for source in $(VARIANT_SOURCES); do \
+	    test $(PNR_NETLIST) -nt $$source || { echo "error: $(PNR_NETLIST) is older than $$source"; exit 1; }; \
+	  done ;; \
+	esac
 	EQ_WORK=$(EQ_BUILD)/units EQ_TOP=$(TOP) EQ_CLOCK=i_clk EQ_FILE_LIST=$(VARIANT_FILE_LIST) \
 	EQ_PARAMETERS="LANES=$(PNR_LANES) $(VARIANT_PARAMETERS)" \
 	EQ_UNITS="$(foreach unit,$(EQ_UNITS),$(unit):$(subst $(space),$(comma),$(call eq_unit_parameters,$(unit))))" \
