@@ -11,8 +11,10 @@ and the dispersion compensation option added DR-26 to DR-30, and the
 measurements of the same changes added DR-31 to DR-33. A check of the mode
 switch statistic and the gain-neutral radius-directed error added DR-34 to
 DR-39, and a check of the mode hold and of the convergence measurement
-behind the 80 km bank added DR-40 to DR-43. Each row gives the failing case, its severity, the fix or the reason
-for none, and the test or run that covers it.
+behind the 80 km bank added DR-40 to DR-43. A check of the plan of the
+second-order Volterra kernel and of the 64-QAM start added DR-44 to DR-48.
+Each row gives the failing case, its severity, the fix or the reason for
+none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -481,3 +483,92 @@ for none, and the test or run that covers it.
        a constant, as the LMS notes and the stability table state.
      - ``convergence_140`` and ``convergence_lowcspr_140`` and the k = 6
        runs of ``lms_target_140`` and ``lms_target_lowcspr_140``.
+   * - DR-44
+     - A guard shift moves the kernel so that it multiplies the same
+       products, but its centre sample moves by one, so the rotation of
+       the next sample turns the kernel output by one NCO step per sample
+       (about a quarter turn at the link's offset). The SNR then falls
+       below that of the same build with the kernel off until the kernel
+       adapts again.
+     - high
+     - Each bank holds a kernel phase ``ψ``. The shift moves the kernel
+       with zero fill and steps ``ψ`` by ``s·F`` on the same block, and
+       ``ψ`` is added to the NCO phase ahead of the table read in the
+       kernel and the gradient. It resets to zero and swaps, loads and
+       snapshots with the bank.
+     - ``volterra_14`` and ``volterra_lowcspr_14`` (``test_guard_shift``:
+       the four (s, p) cases with a preloaded kernel, the snapshot after
+       each shift against the shift rule of the kernel notes, every beat
+       against the model), and the guard slips of
+       ``test_throughput_latency`` in ``volterra_target_140`` and
+       ``volterra_target_lowcspr_140``.
+   * - DR-45
+     - The kernel has three multiplies in a row where the FFE has one. If
+       its result joined the FFE sum four or more stages after the FFE's
+       own, ``D_LMS`` would pass 20 and the delayed-LMS margin shown for
+       k = 6 would be lost.
+     - high
+     - The lag products come from the FFE's registered window, the table
+       read runs beside them and the kernel path is three stages longer
+       than the FFE sum, so a VOLTERRA build has an FFE latency of 10 and
+       ``D_LMS = 20``.
+     - The model's update port at ``u + 20`` against every beat of
+       ``volterra_14`` and ``volterra_lowcspr_14``, the 14-lane latency
+       in ``test_adaptation`` (52 and 61 cycles), and
+       ``test_throughput_latency`` in ``volterra_target_140`` and
+       ``volterra_target_lowcspr_140`` (50 and 60 cycles at 140 lanes,
+       64 at most in the 2-sps build). ``test_kernel_stability`` there runs
+       ``kv = 6`` and 16 at ``k = 10``. The other pairs of the kernel notes'
+       stability table, ``k = 6`` among them, are not run.
+   * - DR-46
+     - On a nearly Gaussian field the five ``d = 0`` terms share a common
+       mode with about eight times the eigenvalue of the other kernel
+       directions. Rotated by ``R_c`` it is a tone where the carrier was,
+       which the carrier tracker already removes, yet it would set the
+       largest stable kernel step.
+     - medium
+     - A running mean of each lag product is subtracted in the kernel and
+       the gradient, and the means a block used travel with it to the
+       gradient.
+     - The means, their counting rule across gaps and resets and their use
+       in the gradient against every beat of ``volterra_14`` and
+       ``volterra_lowcspr_14``, and the accuracy runs of
+       ``volterra_target_140`` and ``volterra_target_lowcspr_140``
+       against the floating-point kernel with the same subtraction.
+   * - DR-47
+     - Only a start from reset entered the constant-modulus stage. The
+       order resets to 16-QAM, so a 64-QAM start writes it after
+       ``i_rst_n``, and the engine went on in the nearest-ring stage after
+       the tag, the path that ends 5 to 7 dB above the float taps. An exit
+       from decision-directed mode and a return to automatic did the same.
+     - medium
+     - Under 64-QAM every entry into radius-directed mode starts in the
+       constant-modulus stage: both resets, the tagged block of an apply
+       that changes the order, a change from DD to RD and the tagged block
+       of a return to automatic. The nearest-ring stage falls back when the
+       short-span ``K`` rises above ``LMS_CM64.STAGE``, a stage change by
+       ``K`` loads the mode hold, and DD mode is entered only from the
+       nearest-ring stage.
+     - ``test_qam64_stage_rules`` of ``qam64_14`` and ``qam64_lowcspr_14``
+       (order change in mid-traffic, return to automatic, forced exit from
+       DD mode, soft reset, ``o_cm_stage`` against the model in every
+       cycle), ``test_qam64_false_state`` (the automatic exit into the
+       constant-modulus stage), the reset starts and the preload of the
+       same suites and of ``qam64_target_140`` and
+       ``qam64_target_lowcspr_140``, and ``make cma-startup``.
+   * - DR-48
+     - The plan's study table had been made with ideal Hilbert and
+       rate-change filters and a log floor of 10^-6. Its low-CSPR FFE
+       figure at 6 dB was 7.85 dB where the release measures 9.77 dB in
+       floating point.
+     - medium
+     - The study uses the shipped constants and the log floor at its reset
+       value and first reproduces the release figures. The kernel gains
+       0.2 to 0.4 dB on the low-CSPR 40 km links, so the kernel is built
+       with ``V_MEM = 5`` and the 2-sps links at 8 dB CSPR are the ones
+       where it earns its cost. The gradient's multipliers are counted in
+       the kernel's cost.
+     - ``make volterra-study``, and the accuracy runs of
+       ``volterra_target_140`` (10 dB and 8 dB CSPR at 0 km, 8 dB at
+       40 km) and ``volterra_target_lowcspr_140`` (6 dB), each with the
+       kernel off beside it.

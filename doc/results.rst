@@ -315,6 +315,40 @@ Synthesis, layout and equivalence
        period
      - 400 MHz (aim +50 ps by the layout estimate)
      - ``make synth BUILD_VARIANT=2sps_cdc``, ``lowcspr_cdc``
+   * - synthesis of the 140-lane tops with the Volterra kernel, the same
+       settings
+     - Not measured. The 2-sps top was stopped twice for want of memory
+       (at 15.0 GB and 17.5 GB, with other jobs on the machine), and the
+       low-CSPR top was not started
+     - 400 MHz (aim +50 ps by the layout estimate)
+     - ``make synth BUILD_VARIANT=2sps_volterra``, ``lowcspr_volterra``
+   * - synthesis of the Volterra kernel's units and of the FFE and LMS
+       with the kernel, each alone at 140 lanes, the same settings
+     - RTL of this revision. FFE with the kernel: 3,757,437 cells (more
+       than the whole 2-sps top above), 371,503 registers, +32.5 ps by the
+       layout estimate (-17.5 ps against the aim), on the kernel's
+       centring, from a copy of the negated mean to the pre-add of a
+       centred term, and -100.7 ps unbuffered, where the 20 worst paths
+       are 10 in the kernel's coefficient products and 10 in its sum. LMS
+       with the kernel: 945,850 cells, 58,296 registers, +50.5 ps
+       (+0.5 ps against the aim), on the kernel update's scaling, and
+       -317.3 ps unbuffered, 10 of the 20 worst paths from the apply tag's
+       input to the mode switch and 10 in the kernel update's scaling.
+       The kernel alone: 1,880,275 cells, 174,011 registers, +68.6 ps
+       (+18.6 ps), on its coefficient products, and -228.7 ps unbuffered,
+       all 20 worst paths from the input window to the lag products. Its
+       gradient alone: 487,925 cells, 24,125 registers, +66.4 ps
+       (+16.4 ps), on the update's scaling. Its bank alone: 14,385 cells,
+       3,053 registers, +56.4 ps (+6.4 ps), from the active bank to the
+       accumulators. The FFE with the kernel misses the aim, but meets
+       the period
+     - 400 MHz (aim +50 ps by the layout estimate)
+     - ``make synth-unit`` with ``UNIT=bqk_ffe UNIT_PARAMETERS="LANES=140
+       VOLTERRA=1"``, ``UNIT=bqk_lms UNIT_PARAMETERS="LANES=140
+       FFE_LATENCY=10 VOLTERRA=1"``, ``UNIT=bqk_volterra
+       UNIT_PARAMETERS=LANES=140``, ``UNIT=bqk_lms_kernel
+       UNIT_PARAMETERS="LANES=140 LOOP_DELAY=20"`` and
+       ``UNIT=bqk_tap_bank_kernel``
    * - layout of the whole 14-lane top, slow (WC) and fast (BC) corners,
        400 MHz
      - 2-sps, present RTL, hold margin 40 ps: 506,761 cells from synthesis

@@ -17,8 +17,9 @@ lanes, with these exceptions. ``loops`` runs at 140 lanes in each build.
 ``counters`` and ``release`` run at 14 lanes in each build, and
 ``lowcspr_features`` at 14 lanes. ``regs`` also runs at 14 lanes in the
 low-CSPR build, and ``startup``, ``mode_switch`` and ``cdc`` at 14 lanes
-in each build (``cdc`` with ``CDC = 1``). ``fft`` runs at the transform
-sizes and settings named in its rows.
+in each build (``cdc`` with ``CDC = 1``), and ``volterra`` at 14 lanes in
+each build with ``VOLTERRA = 1``. ``fft`` runs at the transform sizes and
+settings named in its rows.
 
 Some tests are skipped by lane count. At 140 lanes ``equalizer`` skips its
 mode switch, freeze and leakage, and tap saturation tests, and ``review``
@@ -58,10 +59,11 @@ and records each suite's wall time. The 140-lane target measurements are in
      - every register, reset values, byte strobes, PSLVERR, clamps, PREADY
        after reset, apply timing and atomicity across units, APPLY while
        busy and during soft reset, counters and interrupts, tap writes,
-       snapshot, and the active bank after a swap; in the compensated
-       builds also the compensator's registers, coefficient writes and
-       reads of both banks, writes refused on the bank in use, and the
-       bank swap by an apply
+       snapshot, the monitors under traffic with ``LMS_Z2`` and ``LMS_Z4``
+       read while nonzero, and the active bank after a swap; in the
+       compensated builds also the compensator's registers, coefficient
+       writes and reads of both banks, writes refused on the bank in use,
+       and the bank swap by an apply
    * - ``equalizer``
      - ``bqk_top``
      - FFE, phase tracker, MSE, demapper, LMS and tap bank every cycle
@@ -138,8 +140,16 @@ and records each suite's wall time. The 140-lane target measurements are in
        run replayed against a hold counter built from the switch rule
    * - ``qam64``
      - ``bqk_top`` in each build
-     - a 64-QAM start from ``i_rst_n`` with only the order and ``NCO_FREQ``
-       written, and a 64-QAM false state, every beat against the model
+     - 64-QAM starts from ``i_rst_n`` with only the order and ``NCO_FREQ``
+       written on the clean 40 km link and the short 2 km link, and a
+       firmware preload ranked by the running ``K`` on the 40 km link, each
+       against the float taps' gain and the MSE that the LMS then holds from
+       the least-squares taps of the same run; a 64-QAM false state left into
+       the constant-modulus stage; and the stage rules (an order change in
+       mid-traffic, a return to automatic, a forced exit from
+       decision-directed mode and a soft reset each restarting the
+       constant-modulus stage, no entry from it), every beat and
+       ``o_cm_stage`` in every cycle against the model
    * - ``cdc``
      - ``bqk_top`` with ``CDC = 1`` in each build
      - the compensator's output inside the top every cycle and every beat
@@ -152,6 +162,22 @@ and records each suite's wall time. The 140-lane target measurements are in
        product saturation with its sticky bit and interrupt, ``CDC_INDEX``
        increment and wrap, readback of both banks and the refused write to
        the bank in use, and 10,000 cycles of throughput with a fixed latency
+   * - ``volterra``
+     - ``bqk_top`` with ``VOLTERRA = 1`` in each build
+     - the kernel registers (reset values, writable bits, the ``STEP``
+       clamp, ``KERNEL_INDEX`` increment and wrap, byte strobes, reads of
+       both banks, writes refused on the active bank and while
+       ``APPLY_BUSY`` is set, the wider ``SNAP_INDEX`` and ``IRQ_ENABLE``),
+       a preloaded kernel swapped in with ``ENABLE`` on and off, adaptation
+       in forced decision-directed mode and the hold in radius-directed
+       mode, the kernel's freeze, the LMS freeze and ``ENABLE`` clear and
+       set again, NCO word changes with the kernel on, ADC gaps, the four
+       guard shift cases with the kernel moved and ``ψ`` stepped in the
+       snapshot, guard shifts and swaps while the kernel adapts, a
+       coefficient driven into each rail with
+       ``STATUS.KERNEL_SAT`` and its interrupt, and each reset alone under
+       traffic with an access in the first cycle after it, every beat and
+       every register read against the model with the kernel
    * - ``fft``
      - ``bqk_fft``
      - impulses, full-scale tones, rails, uniform and Gaussian random
@@ -190,15 +216,26 @@ and records each suite's wall time. The 140-lane target measurements are in
        run of the model on the same link
    * - ``qam64_target`` (``make targets``)
      - ``bqk_top`` in each build
-     - the 64-QAM start from ``i_rst_n`` and the 64-QAM false state at 140
-       lanes
+     - the cases of ``qam64`` at 140 lanes, the reset starts over 20,000
+       blocks (12,000 at 14 lanes)
+   * - ``volterra_target`` (``make targets``)
+     - ``bqk_top`` with ``VOLTERRA = 1`` in each build
+     - accuracy with the floating-point receiver's taps and kernel loaded
+       on the build's release accuracy link, and in the 2-sps build on the
+       8 dB links at 0 and 40 km, each with the kernel off beside it;
+       the kernel steps ``kv = 6`` and 16 in forced decision-directed mode
+       from the float fit; convergence from the 40 km preload with the
+       kernel at zero against the steady state held with the kernel;
+       throughput and the fixed
+       latency over 10,000 cycles with kernel adaptation, swaps with a
+       preloaded kernel, freezes and guard slips, at the ports only
 
 Corner cases
 ------------
 
 The corner cases of the requirements are tested at the top in both builds.
 The 2-sps tests sit in the suites named, and the low-CSPR tests in
-``lowcspr`` and ``release``.
+``lowcspr`` and ``release``, or in ``volterra`` for the kernel.
 
 .. list-table::
    :header-rows: 1
@@ -226,13 +263,26 @@ The 2-sps tests sit in the suites named, and the low-CSPR tests in
      - ``test_hard_reset_under_traffic`` and
        ``test_soft_reset_under_traffic``
    * - each reset alone in mid-traffic, with an access right after it
-     - ``recon`` and ``equalizer`` ``test_hard_reset_under_traffic`` and
+     - ``recon``, ``equalizer`` and ``volterra``
+       ``test_hard_reset_under_traffic`` and
        ``test_soft_reset_under_traffic``
      - ``test_hard_reset_under_traffic`` and
-       ``test_soft_reset_under_traffic``
+       ``test_soft_reset_under_traffic``, also in ``volterra``
    * - slip around a soft reset
      - ``release`` ``test_slip_around_soft_reset``
      - ``test_slip_around_soft_reset``
+   * - kernel coefficient driven past full scale (``VOLTERRA = 1``)
+     - ``volterra`` ``test_saturation``
+     - ``test_saturation``
+   * - NCO word change mid-stream with the kernel on
+     - ``volterra`` ``test_nco_word_change``
+     - ``test_nco_word_change``
+   * - guard slip with the kernel on
+     - ``volterra`` ``test_guard_shift``
+     - ``test_guard_shift``
+   * - firmware write to the active bank's kernel
+     - ``volterra`` ``test_registers`` and ``test_preload_and_swap``
+     - ``test_registers`` and ``test_preload_and_swap``
 
 After ``i_rst_n`` the access phase of a write falls in the first cycle after
 the reset, with one wait state, and in a second run the setup phase does.
@@ -244,15 +294,19 @@ Coverage
 --------
 
 ``make coverage`` runs every 14-lane suite of both builds, with and without
-the compensator, and the FFT unit suites on Verilator, merges the line and
-cover-point data with ``verilator_coverage`` and writes it in lcov's
-format. lcov applies the exclusions and fails the target below 90 % of the
-RTL's lines or of its branches. An if or else arm, a case item and each
-side of a conditional operator count as branches. The limit holds for the
-merged total and for each build, where a build is the set of suites of one
-file list and its total counts the RTL files of that list with the data of
-the whole run. The target also prints each build's figures from its own
-suites alone, which are not held against the limit.
+the compensator and with the Volterra kernel, the kernel's 14-lane unit suite
+and the FFT unit suites on Verilator, merges the line and cover-point data
+with ``verilator_coverage`` and writes it in lcov's format. lcov applies the
+exclusions and fails the target below 90 % of the RTL's lines or of its
+branches. An if or else arm, a case item and each side of a conditional
+operator count as branches. Verilator 5.052 counts an if arm of a function
+that ends in ``return`` as never taken, and its ``return`` line as never run,
+however often it ran (seen on a small module whose arm ran 8 times), so such
+arms are listed as missed even where a test takes them. The limit holds for
+the merged total and for each build, where a build is the set of suites of one
+file list and its total counts the RTL files of that list with the data of the
+whole run. The target also prints each build's figures from its own suites
+alone, which are not held against the limit.
 
 The exclusions, each with its reason, are the lines of
 ``dv/coverage_waivers.tsv``:
@@ -282,22 +336,29 @@ the RTL, each with its reason:
 * the swap of I and Q at the input and output of the FFT, which follows
   ``INVERSE``
 
-The datapath of these units stays counted. The coverage build makes the
-units' signals public for the testbench's probes, but not those of the
-compensator's FFTs and bin products, which no test reads. Built this way,
-the C++ of the compensated 2-sps model was 126 MB, against 312 MB with
-every signal public. With the pragmas above, the C++ sources and headers
-that ``make coverage`` generates are 112 MB for the compensated 2-sps model
-and 160 MB for the compensated low-CSPR model.
+The datapath of these units stays counted. The coverage build makes the units'
+signals public for the testbench's probes, but not those of the compensator's
+FFTs and bin products or of the kernel's forward path, whose unit suites read
+only their ports. Built this way, the C++ of the compensated 2-sps model was
+126 MB, against 312 MB with every signal public. With the pragmas above, the
+C++ sources and headers that ``make coverage`` generates are 112 MB for the
+compensated 2-sps model and 160 MB for the compensated low-CSPR model, and 61
+MB and 91 MB for the 2-sps and low-CSPR models with the kernel. Those two
+models and the kernel's unit suite took 16 minutes of processor time in all
+and 9 minutes on two jobs (``make coverage`` with ``COVERAGE_SUITES`` set to
+the three suites), and neither model is as large as a compensated one.
 
 The model starts from a random state, and Verilator checks the clock edge at
 time 0 against it. The coverage build therefore switches the assertions on
 only after the design has taken one clock edge in reset, and a suite that
 never drives ``i_rst_n`` low fails.
 
-The cover points are named cover properties, bound into the register unit,
-the LMS mode switch, the tap bank and the output buffer in the coverage build
-only. ``make coverage`` prints the hits of each, and a cover point that is
+The cover points are named cover properties, bound into the register unit, the
+LMS mode switch, the tap bank, the output buffer and the top of a VOLTERRA
+build in the coverage build only. The kernel's points take the enable in use
+from the pending ``ENABLE`` and the FFE's tag, as the kernel does, and count
+the kernel as on for a block when that enable is set and the active kernel is
+not zero. ``make coverage`` prints the hits of each, and a cover point that is
 not hit fails the target unless it is listed as not hit, with its reason, in
 the same file.
 
@@ -337,6 +398,15 @@ the same file.
        ``cover_tap_write_past_index``
      - refused tap writes: to the active bank, while ``APPLY_BUSY`` is set,
        and with ``TAP_INDEX.INDEX`` above 25
+   * - ``cover_kernel_shift_late``, ``cover_kernel_shift_early``
+     - a guard shift in each direction with the kernel on
+   * - ``cover_kernel_saturation``
+     - a kernel update that saturates a coefficient accumulator
+   * - ``cover_kernel_word_change``
+     - a change of the NCO word on a valid block with the kernel on
+   * - ``cover_kernel_swap``
+     - a bank swap that brings in another nonzero kernel or ``ψ`` for a block
+       with ``ENABLE`` in use
    * - ``cover_k_enter``
      - a change from RD to DD by the MSE and K thresholds, which needs the
        short-span K below its ENTER threshold
@@ -351,6 +421,10 @@ the same file.
        ``cover_forced_decision_against_k_exit``
      - a forced mode while the mode unit's test for leaving it (MSE, K and
        the power window into DD, MSE or K out of it) passes
+   * - ``cover_stage_to_ring``, ``cover_stage_to_constant_modulus``
+     - a 64-QAM stage change by ``K`` each way
+   * - ``cover_stage_change_forced``
+     - a 64-QAM stage change by ``K`` in forced radius-directed mode
    * - ``cover_thresh_below_minimum`` and the nine other clamps
      - a write below the limit of ``GUARD_CTRL.THRESH``,
        ``GUARD_CTRL.HOLDOFF``, ``LMS_CTRL.STEP_K`` (and above),
@@ -398,12 +472,27 @@ same harness (``make formal-sim-out``, ``formal-sim-regs``,
        ``APPLY_BUSY`` and PREADY follow the specification
      - 12
      - 16
+   * - register unit of a VOLTERRA build
+     - as above, with the pending ``KERNEL_CTRL`` settings in the set, equal
+       to the shadow of the last accepted APPLY, and ``KERNEL_CTRL`` read as
+       written with ``STEP`` clamped to 6..16
+     - 12
+     - 16
    * - apply tag, whole top of each build
      - the tag reaches every unit's ``i_apply`` at the sum of the unit
        latencies of the design notes after the register unit issues it,
        and returns as ``i_apply_done`` after ``T_TAG`` (45 cycles in the
        2-sps build and 54 in the low-CSPR build), with a soft reset allowed
        in any cycle and ``i_rst_n`` clearing every tag in flight
+     - 12
+     - none
+   * - apply tag and kernel settings, whole top of each VOLTERRA build
+     - the tag arrival above at the FFE latency of 10 cycles (``T_TAG`` 48
+       in the 2-sps and 57 in the low-CSPR build), the kernel's tag with the
+       FFE's, ``ENABLE`` in use at the FFE and ``ENABLE``, ``FREEZE`` and
+       ``STEP`` in use in the LMS engine changing only with their own tag and
+       to the pending set, and the pending kernel settings held while a tag
+       is in flight, so both units take the settings of one APPLY
      - 12
      - none
    * - compensator bank select, the unit alone at 8, 64 and 256 points
@@ -439,28 +528,63 @@ left. Together they give ``APPLY_BUSY`` high for ``T_TAG + 1`` cycles after
 an accepted APPLY. In the low-CSPR build the tag harness also checks the
 interpolator and the decimator. The tag harness takes several minutes to
 read the top, so it has no cover run, and its simulation counts the tags that
-return in each build, in a soft reset among them.
+return in each build, in a soft reset among them. In the VOLTERRA builds the
+tag harness also holds the register unit's ``APPLY_BUSY`` to the tag history
+(one tag in flight at most) as lemmas for the induction, and its simulation
+runs the two VOLTERRA tops beside the two builds without the kernel, with
+``KERNEL_CTRL`` writes added to the stimulus.
 
 Mutants
 -------
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/mutants.tsv`` to
 a copy of the RTL and runs the suite that the row names against it. The table
-holds 51 rows: 39 over the ten units, 6 on the FFT and 6 on the rest of the
-compensator. Of these, 26 are in control logic, and the upsampler's rows name
-the ``lowcspr_14`` suite. These are deliberate test bugs, never a switch in
-the product. A row is killed when a test fails or an assertion fires, the
-testbench's cycle watchdog included. A build error or a wall-clock time-out is
-no kill. ``dv/mutants/draw.py`` drew the lines with ``shuf`` and picked each
-fault from a fixed list of operators, and every row was in the table before it
-was run. Lines move as the RTL is edited, so the runner looks for a row's old
-text when its recorded line no longer holds it, and a row whose text is gone
-fails the run until it is taken out of the table.
+holds 58 rows: 40 over the ten units, 6 on the FFT, 6 on the rest of the
+compensator and 6 on the Volterra kernel. One of them is replaced and not run
+(below). Of the 57 that run, 28 are in control logic. The upsampler's rows
+name the ``lowcspr_14`` suite, the rows on the kernel's gradient
+``volterra_lowcspr_14`` and the other kernel rows ``volterra_14``. These are
+deliberate test bugs, never a switch in the product. A row is killed when a
+test fails or an assertion fires, the testbench's cycle watchdog included. A
+build error or a wall-clock time-out is no kill. ``dv/mutants/draw.py`` drew
+the lines with ``shuf`` and picked each fault from a fixed list of operators,
+skipping a fault that leaves the code as it was, and every row was in the
+table before it was run. Lines move as the RTL is edited, so the runner looks
+for a row's old text when its recorded line no longer holds it, and a row
+whose text is gone fails the run until it is taken out of the table.
 
 A survivor fails the run unless it is waived with a reason (two at most) or
 has an equivalence check of its own beside the table, which the runner hands
 to eqy with the RTL as gold and the mutated copy as gate. The runner uses
-such a check only when its row survives.
+such a check only when its row survives. A row whose fault turns out to be
+the original code stays in the table with the status ``replaced by ID:
+REASON``, where ``ID`` is the row drawn in its place, and is not run.
+
+M050 replaced ``1'b0`` with ``'0`` in the reset of the running means' order
+bit, which is the same code, because both write zero to every bit. Its
+replacement M054 was drawn by the same script on the same file and suite
+(``draw.py --unit lms --suite mode_hold_14 --count 1
+rtl/bqk_lms_moments.sv``). It widens the size cast of ``mean >> X2_SHIFT``
+in the clip of the mean ``|z|²`` from ``BLOCK_POWER_W - X2_SHIFT`` to
+``BLOCK_POWER_W + X2_SHIFT`` bits. The shifted mean of the unsigned
+``BLOCK_POWER_W``-bit input has its top ``X2_SHIFT`` bits zero, and the
+assignment to ``reduced`` cuts the wider cast back, so only zero bits are
+added and dropped. M054 survives ``mode_hold_14`` (6 tests pass) and is
+proved equivalent on the moments unit at 14 lanes by its own check
+(``dv/mutants/M054.eqy``). The proof took 593 s under ``make mutants``
+with ``MUTANTS=M054`` on the RTL before the LMS products became modules of
+their own. With those modules the check reads ``bqk_lms_product.sv`` as
+well, and run alone it took 47 s.
+
+The kernel's rows M055 to M060 were drawn by three calls of the script, two
+rows each, on the forward path (``bqk_volterra.sv``,
+``bqk_volterra_lag.sv`` and ``bqk_volterra_symbol.sv``), on the gradient
+(the nine ``bqk_lms_kernel`` files) and on the kernel's part of the tap bank
+(``bqk_tap_bank_kernel.sv``). The kernel lines inside ``bqk_tap_bank.sv``
+are the instance of that module and the ties of a build without the kernel,
+and were not drawn from. Each of the six
+is killed by its suite. M060 is also caught by the tap bank's own range
+assertion.
 
 M033, the valid input of an FFT stage's twiddle product, which feeds only an
 assertion, survives ``fft_64`` and is proved equivalent on one 8-point stage.
