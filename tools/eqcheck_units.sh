@@ -20,7 +20,11 @@ for name in $needed; do
     exit 1
   fi
 done
-for file in "$EQ_FILE_LIST" "$EQ_HIER_NETLIST" "$EQ_FLAT_NETLIST"; do
+inputs="$EQ_FILE_LIST $EQ_HIER_NETLIST"
+case " $jobs " in
+  *" flat "*) inputs="$inputs $EQ_FLAT_NETLIST" ;;
+esac
+for file in $inputs; do
   [ -f "$file" ] || { echo "error: $file is missing"; exit 1; }
 done
 
