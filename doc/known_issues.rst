@@ -63,25 +63,37 @@ LMS adaptation
   ``K`` tests still read the old order's means against the new order's
   thresholds (LMS notes), so a change of order outside a hold can enter
   decision-directed mode on a stale reading.
-* The 64-QAM thresholds of ``K`` (``LMS_K64``) were chosen on three 64-QAM
-  links, but the 64-QAM starts do not converge. From ``i_rst_n`` with only
-  the order and ``NCO_FREQ`` written, the clean 40 km link ends in
-  decision-directed mode 5.5 to 6.7 dB above the floating-point taps in
-  the model study, and at 14 lanes it stays in radius-directed mode for
-  12,000 blocks (``make lms-startup``, ``make test``, ``qam64_14`` and
-  ``qam64_lowcspr_14``, ``test_qam64_reset_start``). At 140 lanes the same
-  start enters decision-directed mode only after 9,296 (2-sps) and 7,490
-  (low-CSPR) blocks and does not hold it, so ``test_qam64_reset_start`` of
-  ``qam64_target_140`` and ``qam64_target_lowcspr_140`` fails too (``make
-  targets``). The 64-QAM false state
-  ends 5.1 to 7.0 dB above the float taps in the study. Its ``K`` of 1.45 to
-  1.47 lies only 0.04 to 0.06 above a healthy link's, so no entry threshold
-  separates them by five standard deviations of the short span. At 14 lanes
-  the low-CSPR false state lies 2.8 standard deviations above ``ENTER``. In
-  16-QAM the healthy low-CSPR link lies 2.7 (140 lanes) and 1.7 (14 lanes)
-  standard deviations below ``ENTER``, which delays its entry. The 16-QAM
-  spans were kept, because longer ones would delay the entry that the
-  40 km convergence counts.
+* The 64-QAM start now runs a constant-modulus stage ahead of the
+  nearest-ring stage. At 140 lanes the 2-sps build meets every 64-QAM
+  target, but the low-CSPR build misses two: from ``i_rst_n`` on the short
+  (2 km) link it ends 1.47 dB and from the K-ranked preload 2.65 dB above
+  the MSE held from the float taps (``make targets``,
+  ``qam64_target_lowcspr_140``, ``test_qam64_reset_start_short`` and
+  ``test_qam64_preload``). The 140-lane reset starts need the 20,000 blocks
+  the tests give them: in the model they end 0.5 to 1.5 dB above the
+  float taps at 12,000 blocks (``make cma-startup``, which exits 1 on its
+  failing rows). At 14 lanes, with ten times the gradient noise per
+  symbol, all six 64-QAM starts and preloads miss, with design and model
+  in agreement on every beat (``make test``, ``qam64_14`` and
+  ``qam64_lowcspr_14``): the 40 km reset starts stay in the
+  constant-modulus stage (+1.74 dB in the 2-sps build, +3.64 dB in the
+  low-CSPR build), the 2 km starts end 1.66 and 2.04 dB low in gain, and
+  the preloads 1.15 and 1.70 dB high. In the model the 14-lane 2-sps
+  starts are not held after 120,000 blocks.
+* Further 64-QAM limits from ``make cma-startup``: the least-squares taps
+  of the 2 km link at 20 dB CSPR need 33.3 to 36.3 in one part, past the
+  tap range of 32, so the 14-lane starts saturate taps (948 and 1,404
+  updates); forced radius-directed mode at k = 6 rises 1.00 to 1.28 dB
+  against the 1 dB allowed, where the frozen taps rise 0.35 to 0.58 dB
+  over the same windows; and the 64-QAM MSE register reads -18 to
+  -19 dB in good and bad states alike, so ``LMS_MSE64`` keeps the
+  16-QAM values and ``K`` alone separates them.
+* The figures of three 16-QAM known-failing rows moved with this RTL and
+  the reworked benches, with design and model still equal on every beat:
+  ``startup_14::test_startup_above_steady_state`` now ends 1.69 dB low in
+  gain at -7.23 dB, ``mode_switch_14::test_false_state`` 1.04 dB low and
+  ``mode_switch_14::test_rd_stability_16qam`` +2.09 dB. The cause of the
+  shift was not traced.
 * After a soft reset the LMS makes no tap change for 512 blocks (35,840
   symbols at 140 lanes), longer than the 30,000-symbol convergence window,
   so the convergence target holds from ``i_rst_n`` or from a bank swap
@@ -158,18 +170,17 @@ Reconstruction and loops
 Timing and equivalence
 ----------------------
 
-* The compensated 2-sps 140-lane top misses our +50 ps aim by the layout
-  estimate, though it meets the period: +30.9 ps on the present RTL and
-  +48.0 ps, the best figure, on the revision before the phase tracker's
-  integrator limit, both on the LMS ring error, from the ring registers to
-  the radius (``make synth BUILD_VARIANT=2sps_cdc``). This follows two
-  attempts at the compensated tops' timing. The tap bank's saturation
-  flag, which limited both compensated tops at +30.2 and +21.6 ps, is now
-  registered per tap and no longer among the worst paths, and the other
-  three 140-lane tops meet the aim on the present RTL (2-sps +77.0 ps,
-  low-CSPR +102.4 ps, compensated low-CSPR +51.0 ps). The ring error's
-  select was not pipelined, because a change to the LMS would have meant
-  making every sign-off run again.
+* No sign-off run (the 140-lane syntheses of the tops, the 14-lane
+  layouts, their equivalence checks and netlist simulations) was made on
+  the present RTL, which moved every LMS product into a module, changed the
+  ring errors and added the 64-QAM constant-modulus stage and the Volterra
+  kernel builds. The figures of measured results are of the RTL before it.
+* On the RTL of the last sign-off the compensated 2-sps 140-lane top
+  missed our +50 ps aim by the layout estimate, though it met the period
+  (+30.9 ps, on the LMS ring error, ``make synth BUILD_VARIANT=2sps_cdc``).
+  With the ring errors formed from terms summed a cycle ahead, and before
+  the 64-QAM stage went in, the same top gave +55.0 ps with its worst path
+  in the compensator, but it was not run on the present RTL.
 * No synthesized netlist is proved equal to its RTL as a whole, and no
   proof covers the flat netlists that were laid out against the RTL, only
   against their synthesized netlists (``make equiv``). ``make
@@ -180,20 +191,17 @@ Timing and equivalence
   without a relation between the registers, and with the reset named
   after 21 (2-sps) and 17 minutes (low-CSPR), when the 10 GB budget ran
   out. It was not run on the low-CSPR build.
-* The LMS gradient, guard, mode switch and rings have no proof. ``make
-  equiv-units`` had no answer in two attempts of 30 and 60 minutes on the
-  2-sps build of the revision before the mode hold (8,299, 79, 2 and 675
-  points open), and these units were not run on the other builds, whose
-  text and parameters for them are the same. The open-tool proof (``make
-  equiv-open``, two attempts per unit where time allowed, one for the
-  guard and the gradient) proved 11,318 of 14,725 outputs of the present
-  RTL's kept netlist and left open every output behind a product, a
-  carry-save sum or a compare of one (``dv/formal/equiv_lms``). It assumes
-  that registers without reset start equal on both sides. Keeping each
-  product and carry-save tree as a module of its own, so that each is
-  proved alone, needs those products written as modules in the RTL, which
-  was not done because a change to the LMS would have meant making every
-  sign-off run again.
+* The LMS parts (engine, mode switch, rings, guard, gradient, power and
+  error part) are proved in all four builds with their products as boxes
+  (``make equiv-units``), but the 180 or so product modules themselves,
+  the glue and the flat jobs were not run on the present RTL. The
+  open-tool proof that the ring error change left the rings bit for bit
+  the same had no answer after 1,647 s, and that of the mode switch's
+  refactor at 140 lanes after 1,200 s (the 14-lane ones and those of the
+  power, guard, error and gradient passed); their identity rests on the
+  suites, which show no difference from the model before the change in
+  16-QAM. ``dv/formal/equiv_lms`` now takes the kept products along with
+  each unit, and this was not run.
 * Not run by ``make equiv-units`` for want of machine time: the carrier,
   the FFE's symbol slice and the LMS error part in the compensated 2-sps
   build, and the carrier at 28 lanes, the symbol slice, the LMS error part
@@ -209,6 +217,67 @@ Timing and equivalence
 * The netlist simulation runs a second 14-lane synthesis that keeps eight
   units as modules for the testbench's probes. The equivalence check is
   run on the netlist that was laid out.
+
+Volterra kernel
+---------------
+
+* In the low-CSPR kernel build the loop delay of 20 blocks puts the linear
+  step k = 6 at 1.05 of the delayed-LMS bound, whatever the kernel's step,
+  so that pair is unstable (``make volterra-study``, which exits 1). The
+  eigenvalue spread of the FFE window is the cause: its largest
+  eigenvalue is 2.66 to 2.69 times the power on the low-CSPR links, where
+  the LMS notes' stability table assumed 2. The same figure puts k = 6 of
+  the low-CSPR release build at 0.88 of its bound, not 0.66, which fits
+  the k = 6 miss listed above. A loop delay of 19 would reach only 0.99 of
+  the bound. Every pair with k of 7 or more is stable, and the 2-sps
+  kernel build is stable at every pair.
+* From the 40 km preload with the kernel at zero the low-CSPR kernel build
+  comes within 1 dB after 9,310 symbols but drifts to 2.07 dB above the
+  steady state at 30,000 symbols (``make targets``,
+  ``volterra_target_lowcspr_140::test_convergence``). Two runs outside the
+  targets trace it to the linear loop: the same run with the kernel off
+  ends 2.16 dB above, and the release low-CSPR build at the same sampling
+  phase ends 1.42 dB above, so the release's 40 km target also fails on at
+  least one sampling phase besides its own.
+* The kernel is centred on tap 12. On the 40 km links at 8 dB CSPR and
+  below a kernel centred one symbol earlier gains another 0.11 to
+  0.50 dB, and on the 2-sps 6 dB link at 40 km the gain spreads from 0.28
+  to 0.97 dB over four seeds (``make volterra-study``).
+* The kernel adapts slowly: at kv = 8 and k = 10 the averaged loop reaches
+  41 to 74 % of its gain in 30,000 symbols and 90 % only after 165,000 to
+  460,000 (``make volterra-study``), so firmware should preload a kernel
+  for the link's CSPR. At 14 lanes kv = 6 makes the MSE swing between
+  -11.5 and -6.7 dB on the 2-sps 8 dB link in a model run made outside
+  the make targets, where the kernel notes give an excess MSE of 8.8 %;
+  at 140 lanes kv = 6 passes.
+* Neither 140-lane kernel top was synthesized: the 2-sps top was stopped
+  twice for want of memory (15.0 and 17.5 GB, with other jobs on the
+  machine) and the low-CSPR one was not started (``make synth
+  BUILD_VARIANT=2sps_volterra``, ``lowcspr_volterra``). The FFE with the
+  kernel missed our +50 ps aim alone at 140 lanes by 17.5 ps on the
+  centring stage before its last change and was not run again; at 14
+  lanes it is +4.8 ps inside the aim, and the LMS with the kernel +0.5 ps
+  (``make synth-unit``). No kernel build was laid out, proved equivalent
+  or simulated as a netlist, and the build variants have no settings for
+  those targets yet.
+* The kernel's gradient takes about 1,640 multipliers at 140 lanes, where
+  the plan counted about 900, because every term is rotated before it
+  meets the error, and it keeps its own copy of the samples (33,600 bits,
+  61 register-file macros at 140 lanes) because the linear gradient's
+  delay line is read two cycles too late for it. It takes the linear
+  reciprocal as half the decision-directed gain factor, which holds only
+  while that constant stays 2048.
+* The saturation of a kernel coefficient's imaginary part is never reached
+  by the tests, which drive only real parts to the rails. Verilator counts
+  an if-branch of a function that ends in ``return`` as never taken, so
+  the centred-term, kernel-output and increment saturation branches and
+  the first-block load of the running means read as missed in ``make
+  coverage`` whether they run or not.
+* The apply tag's proof of the low-CSPR kernel build took 562 to 1,308 s
+  against the proof tool's limit of 1,800 s (``make formal``).
+* The port tables of the NCO, upsampler, FFE and LMS notes do not list the
+  ports that carry the NCO phase and word and the kernel's terms and
+  updates. The kernel notes give them.
 
 Verification
 ------------

@@ -7,17 +7,22 @@ which repeat the release targets on the 80 km link and add a 0.05 dB
 budget for the stage. The +50 ps aim of the synthesis rows is our own
 margin for layout, not a requirement.
 
-The RTL of this release adds the LMS mode hold, the per-tap saturation
-flags of the tap bank, the demapper's digit decode and the phase
-tracker's integrator limit. Every sign-off row (the 140-lane syntheses of
-all four builds, the 14-lane layouts with their equivalence checks and
-netlist simulations), the test suites, the coverage, mutant and formal
-runs of ``make ci`` and the 140-lane target runs are of the present RTL.
-The layouts of the 2-sps, low-CSPR and compensated 2-sps builds ran before
-coverage comments were added to the FFT's files, and the 14-lane
-synthesis of the compensated low-CSPR build run again after them wrote the
-same netlist byte for byte. Rows that name an earlier revision were not
-run again. The model studies ran on the present model.
+The sign-off rows (the 140-lane syntheses of all four builds, the 14-lane
+layouts with their equivalence checks and netlist simulations) are of the
+RTL before the present one, which added the LMS mode hold, the per-tap
+saturation flags of the tap bank, the demapper's digit decode and the
+phase tracker's integrator limit. They were not run again on the present
+RTL, which keeps every LMS product as a module of its own, forms the ring
+errors from terms summed a cycle ahead, adds the 64-QAM constant-modulus
+stage and adds the Volterra kernel builds. Only the rows that say so were
+run on the present RTL or close to it: the LMS units' equivalence by
+units, the compensated 2-sps synthesis after the ring error change, the
+kernel's unit syntheses, and the test, coverage, mutant, formal and
+target rows of the kernel and of the 64-QAM stage. The test suites,
+coverage, mutant and formal runs of ``make ci`` are of the present RTL.
+The 140-lane target rows of the release and compensated builds were not
+run again. Rows that name an earlier revision were not run again. The
+model studies ran on the present model.
 
 Throughput, latency and accuracy
 --------------------------------
@@ -206,18 +211,113 @@ LMS convergence and start-up
        64-QAM on three links: the float taps and the preloads of the 2-sps
        links pass; the low-CSPR preload ends 3.5 dB high, and the starts
        from reset and from the false state end in decision-directed mode
-       5.1 to 7.0 dB above the float taps (known issues)
+       5.1 to 7.0 dB above the float taps (known issues). These 64-QAM
+       rows were made before the constant-modulus stage and were not run
+       again
      - none
      - ``make lms-startup`` (exits 1 on the failing rows)
-   * - 64-QAM start from ``i_rst_n`` with only ``DEMAP_CTRL.QAM64`` and
-       ``NCO_FREQ`` written, clean 40 km link, and a 64-QAM false state,
-       140 lanes
-     - decision-directed mode only after 9,296 (2-sps) and 7,490
-       (low-CSPR) blocks, not held over the last windows, gain 0.47 and
-       0.5 dB below the float taps'; the false state is left after 50 and
-       62 blocks, by the power below the window
-     - decision-directed mode, held, gain within 1 dB
+   * - 64-QAM start with the constant-modulus stage from ``i_rst_n`` with
+       only ``DEMAP_CTRL.QAM64`` and ``NCO_FREQ`` written on the clean 40 km
+       and the short (2 km) 64-QAM links, a K-ranked preload, the stage
+       rules and a 64-QAM false state, 140 lanes, present RTL
+     - 2-sps: all five pass, the reset starts within the limits after
+       20,000 blocks; low-CSPR: the 40 km reset start, the stage rules and
+       the false state pass, the 2 km start ends 1.47 dB and the preload
+       2.65 dB above the MSE held from the float taps (known issues);
+       design and model agree on every beat
+     - decision-directed mode, held, gain within 1 dB of the float taps',
+       MSE within 1 dB of the MSE held from them
      - ``make targets`` (``qam64_target_140``, ``qam64_target_lowcspr_140``)
+   * - 64-QAM start-up study with the constant-modulus stage, 140 lanes
+       and 14 lanes
+     - chosen: one ring at E|s|⁴/Es scaled by the output power, common-scale
+       weight 1/4, ``LMS_CM64.STAGE`` = 0x16C (K 1.422), ``LMS_K64.ENTER``
+       lowered to 0x16B (1.418), ``LMS_MSE64`` at the 16-QAM values; the
+       stage is at most 0.52 of the decision-directed loop's stiffness in
+       the ISI directions. The 140-lane reset starts end 0.5 to 1.5 dB
+       above the float taps at 12,000 blocks and within 0.42 dB at 20,000;
+       the low-CSPR preload ends 1.06 dB high; the 14-lane 2-sps starts are
+       not held after 120,000 blocks (known issues)
+     - none
+     - ``make cma-startup`` (exits 1 on the failing rows)
+
+Volterra kernel builds
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+     - Make target
+   * - output SNR against the floating-point receiver with the same taps
+       and kernel, 16-QAM, 20 dB SNR, on the release accuracy link of each
+       build and the 2-sps links at 8 dB CSPR at 0 and 40 km
+     - float minus fixed 0.04 dB (2-sps, 10 dB, 0 km), 0.01 dB (8 dB,
+       0 km), 0.02 dB (8 dB, 40 km) and 0.03 dB (low-CSPR, 6 dB, 0 km);
+       the kernel's gain in fixed point against the same build with the
+       kernel off 0.46, 1.21, 0.99 and 0.92 dB
+     - within 0.5 dB
+     - ``make targets`` (``volterra_target_140``,
+       ``volterra_target_lowcspr_140``)
+   * - convergence from the 40 km preload with the kernel at zero, k = 10,
+       kv = 8
+     - 2-sps: 0.06 dB above the steady state held with the kernel at
+       30,000 symbols; low-CSPR: within 1 dB after 9,310 symbols, then
+       2.07 dB above at 30,000 (known issues)
+     - within 1 dB of steady state in 30,000 symbols
+     - ``make targets``
+   * - kernel step stability at kv = 6 and 16 from the least-squares taps
+       and kernel, 140 lanes
+     - +0.37 and +0.54 dB (2-sps), +0.47 and -0.15 dB (low-CSPR)
+     - 1 dB
+     - ``make targets``
+   * - throughput over 10,000 cycles with kernel adaptation, swaps with a
+       preloaded kernel, freeze and a guard slip; latency with ``i_tready``
+       high
+     - no bubble in either build; 50 cycles (2-sps) and 60 cycles
+       (low-CSPR) at 140 lanes, 52 and 61 at 14
+     - one block per clock; at most 64 cycles in the 2-sps build
+     - ``make targets``, ``make test``
+   * - 14-lane suites, every beat, register read and PSLVERR against the
+       bit-exact model (preload and swap, adaptation and hold, freezes,
+       enable, NCO word change, guard shifts in both directions at both
+       window phases, active-bank write refused, saturation, snapshot,
+       both resets with an access in the first cycle after each, register
+       walks) and the forward path's unit testbench against an independent
+       computation at 14 and 140 lanes
+     - 10 of 10 tests in each build, 3 of 3 in each unit suite
+     - every beat equal
+     - ``make test`` (``volterra_14``, ``volterra_lowcspr_14``,
+       ``volterra_symbol_14``, ``volterra_symbol_140``)
+   * - model study on the float receiver with the shipped Hilbert and
+       upsampler constants and the reset log floor
+     - release figures reproduced within 0.05 dB; on the plan's eight links
+       the kernel of V_MEM 3, 5 and 7 lies within 0.3 dB of the plan's
+       table, gains 0.01 dB or less without the rotation and up to 0.23 dB
+       less without the means; the fixed-point kernel loses at most
+       0.003 dB of the float kernel's gain; at a loop delay of 20 blocks
+       all 121 pairs of k and kv are stable in the 2-sps build and 110 in
+       the low-CSPR build, where k = 6 is not (known issues)
+     - 0.1 dB of the kernel's gain; every pair stable
+     - ``make volterra-study`` (exits 1 on the low-CSPR k = 6 rows)
+   * - line and branch coverage of the kernel's new units by the three
+       kernel suites
+     - 98.1 % of lines and 96.4 % of branches (forward path 98.1 % and
+       96.7 %, gradient 99.3 % and 93.9 %, bank 96.7 % and 97.3 %); the
+       five kernel cover points hit
+     - 90 %
+     - ``make coverage``
+   * - mutants M055 to M060 on the forward path, the gradient and the bank
+     - 6 killed
+     - every row killed or its reason written
+     - ``make mutants``
+   * - apply atomicity of the kernel's settings (enable, freeze, step) in
+       the register unit and along the apply tag, both kernel builds
+     - proved by k-induction at depth 12
+     - proved
+     - ``make formal``
 
 Verification
 ------------
@@ -229,42 +329,44 @@ Verification
      - Measured
      - Limit
      - Make target
-   * - test suites
-     - 306 tests in 44 suites, 10 of these tests in 8 suites known
-       failing, 33 minutes
-       of simulation in all
+   * - test suites, present RTL
+     - 343 tests in 48 suites, 14 of these tests in 8 suites known
+       failing, 51 minutes of simulation in all
      - none
      - ``make test``
-   * - line and branch coverage of the 14-lane suites of both builds, with
-       and without the compensator, and of the FFT unit suites on
-       Verilator, merged and for each build
-     - 98.8 % of lines, 99.3 % of branches merged, and the same for each
-       build on the data of the whole run. On their own suites alone the
-       builds reach 98.3 % and 95.8 % (2-sps), 98.7 % and 96.0 %
-       (low-CSPR), 90.8 % and 97.3 % (compensated 2-sps), 92.0 % and
-       97.4 % (compensated low-CSPR) and 100 % (FFT). 37 of 38 cover points hit,
-       among them entry and exit by ``K``, an exit by the power inside a
-       hold and a forced mode inside a hold, the other listed with its
-       reason in ``dv/coverage_waivers.tsv``
+   * - line and branch coverage of the 14-lane suites of every build (plain,
+       compensated and with the kernel) and of the FFT and kernel unit
+       suites on Verilator, merged and for each build, present RTL
+     - 98.8 % of lines, 98.0 % of branches merged, and the same for each
+       top build on the data of the whole run. On their own suites alone
+       the builds reach 98.4 % and 94.0 % (2-sps with its kernel suite),
+       98.7 % and 94.3 % (low-CSPR with its kernel suite), 90.9 % and
+       97.1 % (compensated 2-sps), 92.1 % and 97.2 % (compensated
+       low-CSPR), 100 % (FFT) and 99.0 % and 95.5 % (kernel unit). 45 of
+       46 cover points hit, among them entry and exit by ``K``, an exit by
+       the power inside a hold, a forced mode inside a hold, both 64-QAM
+       stage changes, and a guard shift, a saturation, a word change and a
+       swap with the kernel on; the other is listed with its reason in
+       ``dv/coverage_waivers.tsv``
      - 90 %
      - ``make coverage``
-   * - one-line RTL faults, 51 rows, 39 over the ten units (10 of them on
-       the reworked LMS, 4 on the mode switch's running means), 6 on the
-       FFT and 6 on the rest of the compensator, half in control logic
-     - 48 killed, 2 proved equivalent, 1 waived on its reason (its proof
-       at 2 lanes passed in 19 minutes and runs under
-       ``make mutants-slow``). One of the two proved equivalent, M050,
-       was the original code. It stays in the table as replaced by M054,
-       which survives ``mode_hold_14`` and was proved equivalent in 593 s
-       when run alone (the check alone took 47 s once the LMS products are
-       modules of their own)
+   * - one-line RTL faults, 59 rows, 41 over the ten units, 6 on the FFT,
+       6 on the rest of the compensator and 6 on the Volterra kernel, 28 of
+       the 57 that run in control logic, present RTL
+     - 54 killed, 2 proved equivalent (M033, and M054, whose check took
+       well under the run's limit once the LMS products are modules of
+       their own), 1 waived on its reason (its proof at 2 lanes passed in
+       19 minutes and runs under ``make mutants-slow``). Two rows are
+       replaced and not run: M050, which was the original code, by M054,
+       and M051, whose line was rewritten, by M061 (killed)
      - a survivor gets a new test or is proved equivalent, at most two
        waived
-     - ``make mutants``, M054 with ``MUTANTS=M054``
+     - ``make mutants``
    * - output buffer ordering and its 4-cycle presentation rule, apply
        atomicity, saturating counters, every unit's apply at its fixed
        latency in both builds, the compensator's bank select changing
-       only on the tagged block, and the LMS mode hold
+       only on the tagged block, the LMS mode hold, and a 64-QAM stage
+       change only after the hold
      - proved by k-induction at 14 lanes, at depth 3 (output buffer) and
        12 (registers, apply tag); the bank select at depth 10 to 14 on the
        compensator alone at 8, 64 and 256 points and on both compensated
@@ -286,7 +388,7 @@ Synthesis, layout and equivalence
      - Make target
    * - synthesis of the 140-lane top at the slow corner, 2.5 ns, built
        for 98 % of the period
-     - present RTL. 2-sps: 3,665,869 cells, 435,975 registers, worst setup
+     - RTL of the last sign-off. 2-sps: 3,665,869 cells, 435,975 registers, worst setup
        slack +77.0 ps by the layout estimate (+27.0 ps against the 98 %
        aim), on the LMS gradient scaling, and -141.7 ps unbuffered, where
        the 20 worst paths are 13 in the LMS ring error, 4 in the
@@ -300,19 +402,23 @@ Synthesis, layout and equivalence
      - ``make synth``, ``make synth BUILD_VARIANT=lowcspr``
    * - synthesis of the compensated 140-lane tops, the same settings
      - With the tap bank's saturation flag registered per tap. 2-sps,
-       present RTL: 5,811,905 cells, 726,874 registers, +30.9 ps by the
+       RTL of the last sign-off: 5,811,905 cells, 726,874 registers, +30.9 ps by the
        layout estimate (-19.1 ps against the aim), on the LMS ring error
        (from the ring registers to the radius), and -102.4 ps unbuffered,
        14 of the 20 worst paths in the MSE block products and average, 5
        in the LMS ring error and 1 in the LMS gradient. On the revision
        before the phase tracker's integrator limit the same top gave
-       +48.0 ps, also on the ring error. Low-CSPR, present RTL:
+       +48.0 ps, also on the ring error. Low-CSPR, RTL of the last sign-off:
        7,139,719 cells, 933,112 registers, +51.0 ps (+1.0 ps against the
        aim), on the LMS ring error, and -76.2 ps unbuffered, 11 of the 20
        worst paths in the LMS error, 8 in the ring error and 1 in the MSE
        average. The saturation flag and the compensator are among none of
-       them. The 2-sps top misses the aim (known issues), but meets the
-       period
+       them. The 2-sps top missed the aim there, but met the period. After
+       the ring error change, with every LMS product a module and before
+       the 64-QAM constant-modulus stage went in, the compensated 2-sps
+       top gave 5,823,927 cells, 727,302 registers and +55.0 ps (+5.0 ps
+       against the aim), with its worst path in the compensator. It was
+       not run on the present RTL
      - 400 MHz (aim +50 ps by the layout estimate)
      - ``make synth BUILD_VARIANT=2sps_cdc``, ``lowcspr_cdc``
    * - synthesis of the 140-lane tops with the Volterra kernel, the same
@@ -324,7 +430,10 @@ Synthesis, layout and equivalence
      - ``make synth BUILD_VARIANT=2sps_volterra``, ``lowcspr_volterra``
    * - synthesis of the Volterra kernel's units and of the FFE and LMS
        with the kernel, each alone at 140 lanes, the same settings
-     - RTL of this revision. FFE with the kernel: 3,757,437 cells (more
+     - Kernel RTL a few edits before the present one (the centring stage
+       of the forward path and the 64-QAM stage of the LMS changed after
+       these runs, which were not repeated, except the kernel alone and
+       the FFE at 14 lanes, given last). FFE with the kernel: 3,757,437 cells (more
        than the whole 2-sps top above), 371,503 registers, +32.5 ps by the
        layout estimate (-17.5 ps against the aim), on the kernel's
        centring, from a copy of the negated mean to the pre-add of a
@@ -341,30 +450,34 @@ Synthesis, layout and equivalence
        (+16.4 ps), on the update's scaling. Its bank alone: 14,385 cells,
        3,053 registers, +56.4 ps (+6.4 ps), from the active bank to the
        accumulators. The FFE with the kernel misses the aim, but meets
-       the period
+       the period. On the present RTL the kernel alone gave 1,859,414
+       cells, 176,388 registers and +68.6 ps (+18.6 ps), and the FFE with
+       the kernel at 14 lanes 389,725 cells, 43,041 registers and +54.8 ps
+       (+4.8 ps); the FFE with the kernel at 140 lanes was not run again
      - 400 MHz (aim +50 ps by the layout estimate)
      - ``make synth-unit`` with ``UNIT=bqk_ffe UNIT_PARAMETERS="LANES=140
        VOLTERRA=1"``, ``UNIT=bqk_lms UNIT_PARAMETERS="LANES=140
        FFE_LATENCY=10 VOLTERRA=1"``, ``UNIT=bqk_volterra
        UNIT_PARAMETERS=LANES=140``, ``UNIT=bqk_lms_kernel
        UNIT_PARAMETERS="LANES=140 LOOP_DELAY=20"`` and
-       ``UNIT=bqk_tap_bank_kernel``
+       ``UNIT=bqk_tap_bank_kernel``; ``UNIT=bqk_ffe UNIT_PARAMETERS="LANES=14
+       VOLTERRA=1"``
    * - layout of the whole 14-lane top, slow (WC) and fast (BC) corners,
        400 MHz
-     - 2-sps, present RTL, hold margin 40 ps: 506,761 cells from synthesis
+     - 2-sps, RTL of the last sign-off, hold margin 40 ps: 506,761 cells from synthesis
        (645,373 after layout without fill and tap cells), every net routed,
        no routing violation, setup +40.9 ps and hold +102.0 ps at WC, setup
-       +763.1 ps and hold +24.4 ps at BC. Low-CSPR, present RTL, the same
+       +763.1 ps and hold +24.4 ps at BC. Low-CSPR, RTL of the last sign-off, the same
        margin: 634,850 cells (814,571), every net routed, no violation,
        +15.0 ps and +105.5 ps at WC, +776.7 ps and +26.3 ps at BC
      - every net routed, no routing violation, no negative slack
      - ``make pnr``, with ``BUILD_VARIANT=lowcspr`` for the second build
    * - layout of the whole compensated 14-lane tops, the same config and
        SDC, with the hold margin of 40 ps
-     - 2-sps, present RTL: 855,740 cells from synthesis (1,099,117 after
+     - 2-sps, RTL of the last sign-off: 855,740 cells from synthesis (1,099,117 after
        layout without fill and tap cells), every net routed, no routing
        violation, setup +33.2 ps and hold +74.9 ps at WC, setup +764.5 ps
-       and hold +9.7 ps at BC. Low-CSPR, present RTL: 988,216 cells from
+       and hold +9.7 ps at BC. Low-CSPR, RTL of the last sign-off: 988,216 cells from
        synthesis (1,292,008 after layout without fill cells), every net
        routed, no violation, +40.1 ps and +65.9 ps at WC, +752.5 ps and
        +7.9 ps at BC
@@ -372,7 +485,7 @@ Synthesis, layout and equivalence
      - ``make pnr BUILD_VARIANT=2sps_cdc``, ``lowcspr_cdc``
    * - equivalence of the routed 14-lane netlist with its synthesized
        netlist
-     - proved for all four builds on the present RTL, each on the layout
+     - proved for all four builds on the RTL of the last sign-off, each on the layout
        in the rows above: 2-sps 126,796 points (20 s), low-CSPR 168,234
        (24 s), compensated 2-sps 227,724 (19 s) and compensated low-CSPR
        269,148 (34 s)
@@ -384,10 +497,10 @@ Synthesis, layout and equivalence
        boxes. This proves the kept netlist, not the flat one that was laid
        out. The flat job against the kept one had no answer on the 2-sps
        build and on both compensated builds (known issues). 2-sps, on the revision before the mode hold: 17
-       of 21 unit modules and the glue proved. Compensated 2-sps, present
-       RTL: the glue, the compensator with its FFTs, 6 FFT stages, bank and
+       of 21 unit modules and the glue proved. Compensated 2-sps, RTL of
+       the last sign-off: the glue, the compensator with its FFTs, 6 FFT stages, bank and
        64 bin products, and 14 other units proved. Low-CSPR and compensated
-       low-CSPR, present RTL: the glue, the interpolator, decimator, and
+       low-CSPR, RTL of the last sign-off: the glue, the interpolator, decimator, and
        the log, Hilbert FIR, field and NCO at 28 lanes (the field and, in
        the low-CSPR build, the NCO in a second attempt with 6 GB), 9 other
        units, and
@@ -400,13 +513,23 @@ Synthesis, layout and equivalence
      - ``make equiv-units`` with each ``BUILD_VARIANT``, ``make
        equiv-synth BUILD_VARIANT=lowcspr``
    * - the four LMS units without an answer, proved with open tools word by
-       word on the kept 2-sps netlist of the present RTL, both sides cut at
+       word on the kept 2-sps netlist of the RTL of the last sign-off, both sides cut at
        matched registers
      - 11,318 of 14,725 outputs proved, none found different; the open
        words are products, carry-save sums and the compares that take them
        (mode switch 136 open, guard 160, rings 61, gradient 3,050)
      - proved
      - ``make equiv-open`` (not in ``make ci``)
+   * - equivalence of the LMS parts with every product kept as a module,
+       present RTL, 14 lanes
+     - the engine, mode switch, rings, guard, gradient, power and error
+       part proved in all four builds with their products as boxes (the
+       gradient in 365 s, 113 s, 144 s and 60 s, the rings in 113 s on a
+       second attempt, 70 s, 53 s and 30 s); the product modules
+       themselves, the glue and the flat jobs were not run
+     - proved
+     - ``make equiv-units EQ_UNITS_JOBS=units`` with ``EQ_UNITS_ONLY`` set
+       to the LMS parts and each ``BUILD_VARIANT``
    * - a synthesized 14-lane netlist in simulation
      - 2-sps: the equalizer suite's latency test passes. Low-CSPR: the
        low-CSPR suite's latency test passes. Compensated 2-sps: the unit
@@ -414,7 +537,7 @@ Synthesis, layout and equivalence
        ports and 808 beats equal to the model. Compensated low-CSPR: the
        same test passes, 818 blocks and 816 beats equal to the model.
        Started from unknown state, each netlist leaves 16 reset cycles with
-       every control output known. All four netlists are of the present
-       RTL (the compensated tests took 653 s and 683 s of simulation)
+       every control output known. All four netlists are of the RTL of the
+       last sign-off (the compensated tests took 653 s and 683 s of simulation)
      - one top-level test, control outputs known after reset
      - ``make gatesim`` with each ``BUILD_VARIANT``

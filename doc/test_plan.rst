@@ -178,6 +178,13 @@ and records each suite's wall time. The 140-lane target measurements are in
        ``STATUS.KERNEL_SAT`` and its interrupt, and each reset alone under
        traffic with an access in the first cycle after it, every beat and
        every register read against the model with the kernel
+   * - ``volterra_symbol``
+     - ``bqk_volterra`` at 14 and 140 lanes
+     - random windows, means, coefficients and phases, full-scale inputs
+       and the rails of every rounding, resets and gaps, both window
+       phases, with the kernel's output ``K`` and the running means of
+       every block compared with a computation of the kernel notes written
+       apart from the bit-exact model
    * - ``fft``
      - ``bqk_fft``
      - impulses, full-scale tones, rails, uniform and Gaussian random
@@ -539,9 +546,9 @@ Mutants
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/mutants.tsv`` to
 a copy of the RTL and runs the suite that the row names against it. The table
-holds 58 rows: 40 over the ten units, 6 on the FFT, 6 on the rest of the
-compensator and 6 on the Volterra kernel. One of them is replaced and not run
-(below). Of the 57 that run, 28 are in control logic. The upsampler's rows
+holds 59 rows: 41 over the ten units, 6 on the FFT, 6 on the rest of the
+compensator and 6 on the Volterra kernel. Two of them are replaced and not
+run (below). Of the 57 that run, 28 are in control logic. The upsampler's rows
 name the ``lowcspr_14`` suite, the rows on the kernel's gradient
 ``volterra_lowcspr_14`` and the other kernel rows ``volterra_14``. These are
 deliberate test bugs, never a switch in the product. A row is killed when a
@@ -559,6 +566,12 @@ to eqy with the RTL as gold and the mutated copy as gate. The runner uses
 such a check only when its row survives. A row whose fault turns out to be
 the original code stays in the table with the status ``replaced by ID:
 REASON``, where ``ID`` is the row drawn in its place, and is not run.
+The same status marks a row whose line was rewritten by a later change of
+the RTL, so that its old text is gone: M051 reset the reduced state of the
+running means, whose line changed when that state gained the order bit,
+and M061 was drawn in its place by the same script on the same file and
+suite (``draw.py --unit lms --suite mode_hold_14 --count 1 --seed
+lms-moments-state rtl/bqk_lms_moments.sv``).
 
 M050 replaced ``1'b0`` with ``'0`` in the reset of the running means' order
 bit, which is the same code, because both write zero to every bit. Its
