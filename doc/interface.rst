@@ -157,6 +157,10 @@ bits, and lane 0 is the earliest sample of the block in time.
      - 1
      - interrupt, level, high while any enabled status bit is set
 
+The layout constrains every input and every output with a delay outside
+the block of at most 0.2 and at least 0.02 of the clock period, relative to
+the rising edge of ``i_clk``, with an ideal driver and no load.
+
 ADC input
 ~~~~~~~~~
 
@@ -329,7 +333,7 @@ transfer and ``o_tvalid`` is low. The AXI4-Stream sink shares ``i_rst_n``.
 ``CTRL.SOFT_RST`` is a level. The datapath is held in soft reset from the
 cycle after the write that sets it until the cycle after the write that
 clears it. During a soft reset the ADC input is ignored, no block is written
-into the output buffer, and no gap is counted. The first block written after
+into the output buffer, and no gap that starts during it is counted. The first block written after
 it carries the discontinuity bit.
 
 Initial values of the trackers are given in the design notes. Datapath

@@ -94,6 +94,19 @@ LMS adaptation
   gain at -7.23 dB, ``mode_switch_14::test_false_state`` 1.04 dB low and
   ``mode_switch_14::test_rd_stability_16qam`` +2.09 dB. The cause of the
   shift was not traced.
+* The low-CSPR build misses the 40 km convergence target on at least one
+  sampling phase. From the firmware preload at ``k = 10`` on the 40 km
+  reference link of the low-CSPR kernel build's convergence test (seed
+  144), with the kernel off, the release low-CSPR build ends 1.42 dB above
+  the steady state over the ten blocks to symbol 30,000, in a run outside
+  the make targets. On its own target link it ends 0.74 dB above
+  (``make targets``, ``convergence_lowcspr_140``). The drift is in
+  decision-directed mode after the swap, as behind the 80 km bank.
+* The 140-lane convergence tests and the compensator's start-up study
+  judge the output MSE over the ten blocks (700 symbols) that end at
+  symbol 30,000, not over the 3,000 symbols that the specification
+  measures, so their verdicts can differ from the specification's near
+  the 1 dB limit.
 * After a soft reset the LMS makes no tap change for 512 blocks (35,840
   symbols at 140 lanes), longer than the 30,000-symbol convergence window,
   so the convergence target holds from ``i_rst_n`` or from a bank swap
@@ -103,8 +116,9 @@ Dispersion compensator
 ----------------------
 
 * Behind the 80 km bank the low-CSPR build misses the convergence target
-  from the firmware preload at 140 lanes, 1.25 dB above steady state at
-  30,000 symbols after coming within 1 dB at 9,240 symbols (``make
+  from the firmware preload at 140 lanes, 1.25 dB above steady state over
+  the ten blocks to symbol 30,000 after coming within 1 dB at 9,240
+  symbols (``make
   targets``, ``cdc_lms_target_lowcspr_140``), and in the model study on
   two of its five sampling phases (``make cdc-startup``, which exits 1),
   a slow drift in decision-directed mode after the swap like the 0.74 dB
@@ -233,12 +247,11 @@ Volterra kernel
   kernel build is stable at every pair.
 * From the 40 km preload with the kernel at zero the low-CSPR kernel build
   comes within 1 dB after 9,310 symbols but drifts to 2.07 dB above the
-  steady state at 30,000 symbols (``make targets``,
+  steady state over the ten blocks to symbol 30,000 (``make targets``,
   ``volterra_target_lowcspr_140::test_convergence``). Two runs outside the
   targets trace it to the linear loop: the same run with the kernel off
   ends 2.16 dB above, and the release low-CSPR build at the same sampling
-  phase ends 1.42 dB above, so the release's 40 km target also fails on at
-  least one sampling phase besides its own.
+  phase 1.42 dB above (see LMS adaptation).
 * The kernel is centred on tap 12. On the 40 km links at 8 dB CSPR and
   below a kernel centred one symbol earlier gains another 0.11 to
   0.50 dB, and on the 2-sps 6 dB link at 40 km the gain spreads from 0.28

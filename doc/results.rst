@@ -118,31 +118,37 @@ LMS convergence and start-up
        running ``K`` with the LMS frozen, swapped in at the link's random
        sampling phase, on the reference links
      - 2-sps: from -10.67 dB, in decision-directed mode from the swap,
-       within 1 dB after 700 symbols and -11.09 dB at 30,000, 0.22 dB above
-       the -11.31 dB held from the least-squares taps; low-CSPR: from
-       -7.14 dB, decision-directed after 51 blocks, within 1 dB after 5,250
-       symbols and -8.96 dB at 30,000, 0.74 dB above -9.70 dB
-     - within 1 dB of steady state in 30,000 symbols
+       within 1 dB after 700 symbols and -11.09 dB over the ten blocks to
+       symbol 30,000, 0.22 dB above the -11.31 dB held from the
+       least-squares taps; low-CSPR: from -7.14 dB, decision-directed after
+       51 blocks, within 1 dB after 5,250 symbols and -8.96 dB over the ten
+       blocks to symbol 30,000, 0.74 dB above -9.70 dB. At another sampling
+       phase the low-CSPR build ends 1.42 dB above (known issues)
+     - within 1 dB of steady state, output MSE over the 3,000 symbols
+       that end at symbol 30,000
      - ``make targets`` (``convergence_140``, ``convergence_lowcspr_140``)
    * - convergence from taps preloaded for 46 km on a clean 40 km link
        (14 dB CSPR, 30 dB SNR, roll-off 0.01), 2-sps
      - from 3.91 dB above steady state: within 1 dB after 21,910 symbols,
-       0.84 dB above at 30,000
-     - within 1 dB in 30,000 symbols
+       0.84 dB above over the ten blocks to symbol 30,000
+     - within 1 dB of steady state, output MSE over the 3,000 symbols
+       that end at symbol 30,000
      - ``make targets`` (``target_140``)
    * - convergence at a step of 2^-10 behind the bank for 80 km from the
        best of eight firmware preloads (two window phases, four fractional
        delays in the FFE taps) ranked by the running ``K`` with the LMS
        frozen, compensated builds, 140 lanes
      - 2-sps: from -10.12 dB, decision-directed from block 44, -10.94 dB
-       at 30,000 symbols, 0.14 dB above the -11.08 dB held from the
-       least-squares taps, within 1 dB after 700 symbols. Low-CSPR: from
-       -7.55 dB, decision-directed from block 51, within 1 dB after 9,240
-       symbols but 1.25 dB above -9.69 dB at 30,000, so it misses (known
-       issues). In the model study the preload meets the target on all
+       over the ten blocks to symbol 30,000, 0.14 dB above the -11.08 dB
+       held from the least-squares taps, within 1 dB after 700 symbols.
+       Low-CSPR: from -7.55 dB, decision-directed from block 51, within
+       1 dB after 9,240 symbols but 1.25 dB above -9.69 dB over the ten
+       blocks to symbol 30,000, so it misses (known issues). By the same
+       ten-block figure, in the model study the preload meets the target on all
        five sampling phases of the 2-sps build and three of five of the
        low-CSPR build (+1.41 and +1.09 dB on the other two)
-     - within 1 dB of steady state in 30,000 symbols
+     - within 1 dB of steady state, output MSE over the 3,000 symbols
+       that end at symbol 30,000
      - ``make targets`` (``cdc_lms_target_140``,
        ``cdc_lms_target_lowcspr_140``), ``make cdc-startup``
    * - the LMS at k = 10 from the least-squares taps behind the bank for
@@ -158,10 +164,11 @@ LMS convergence and start-up
    * - convergence at a step of 2^-10 from the reset taps behind the bank
        for 80 km, compensated builds
      - 2-sps: from -4.80 dB, decision-directed from block 756, 2.54 dB
-       above the -10.13 dB held from the least-squares taps at 30,000
-       symbols; low-CSPR: from 0.55 dB, never decision-directed in 70,000
-       symbols, 7.56 dB above -9.66 dB at 30,000. In
-       the model study the reset start reaches decision-directed mode and
+       above the -10.13 dB held from the least-squares taps over the ten
+       blocks to symbol 30,000; low-CSPR: from 0.55 dB, never
+       decision-directed in 70,000 symbols, 7.56 dB above -9.66 dB over the
+       same ten blocks. In the model study the reset start reaches
+       decision-directed mode and
        holds it on four of five phases of each build
      - none since the target is measured from a preload (the tests keep
        the 1 dB limit and are listed as known failing)
@@ -263,10 +270,11 @@ Volterra kernel builds
        ``volterra_target_lowcspr_140``)
    * - convergence from the 40 km preload with the kernel at zero, k = 10,
        kv = 8
-     - 2-sps: 0.06 dB above the steady state held with the kernel at
-       30,000 symbols; low-CSPR: within 1 dB after 9,310 symbols, then
-       2.07 dB above at 30,000 (known issues)
-     - within 1 dB of steady state in 30,000 symbols
+     - 2-sps: 0.06 dB above the steady state held with the kernel over
+       the ten blocks to symbol 30,000; low-CSPR: within 1 dB after 9,310
+       symbols, then 2.07 dB above over the same ten blocks (known issues)
+     - within 1 dB of steady state, output MSE over the 3,000 symbols
+       that end at symbol 30,000
      - ``make targets``
    * - kernel step stability at kv = 6 and 16 from the least-squares taps
        and kernel, 140 lanes

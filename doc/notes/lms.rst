@@ -1796,6 +1796,17 @@ With the taps frozen the same windows rose 0.35, 0.58 and 0.57 dB, so the
 two rows above 1 dB, which the study counts as failures, rise about
 0.55 dB over the frozen taps.
 
+The convergence target is measured from the swap of a firmware preload
+with the LMS at ``k = 10``. The output MSE over the 3,000 symbols that end
+at symbol 30,000 must lie within 1 dB of the steady state that the LMS
+holds from the least-squares taps of the same link. A shorter span does
+not decide the target, because windows of ten blocks of a converged LMS
+on 40 km links at 20 dB SNR swing by 0.5 dB and more either way. The
+140-lane target tests and the compensator's start-up study report the ten
+blocks (700 symbols at 140 lanes) that end at symbol 30,000, and every
+convergence figure below names its span. "Within 1 dB after N symbols"
+gives the end of the first ten-block window within 1 dB.
+
 Convergence at ``k = 10``: a single in-band mode with an excess of ``X``
 times the steady-state MSE would fall to the 1 dB target in
 ``ln(X/0.259)/(2·g_in) + D_LMS`` blocks. A real preload error spreads over
@@ -1803,8 +1814,9 @@ modes of smaller gain and falls more slowly. On a 40 km link whose preload
 was computed for a dispersion 15 % too high, at the worst sampling phase
 that the preload search can leave, the output MSE started 3.9 dB above
 steady state, came within 1 dB after 21,910 symbols and was 0.84 dB above
-steady state at 30,000 symbols (``make targets``). With ``B = 1.5`` an
-earlier run of the same case was still 1.3 dB above at 30,000 symbols, so we
+steady state over the ten blocks to symbol 30,000 (``make targets``). With ``B = 1.5`` an
+earlier run of the same case was still 1.3 dB above over the ten blocks to
+symbol 30,000, so we
 raised ``B`` to 2, which leaves k = 6 at two thirds of the stability limit.
 A start more than about 4 dB above steady state misses the 30,000-symbol
 target. A preload at a random sampling phase can start up to about 13 dB
@@ -1854,8 +1866,8 @@ Convergence behind the compensator
 
 The compensated builds repeat the convergence target behind the bank for
 80 km. It is measured as at 40 km, from a preload that firmware would make:
-with the LMS at 2^-10 from the swap, the output MSE over the ten blocks that
-end at symbol 30,000 must lie within 1 dB of the steady state that the LMS
+with the LMS at 2^-10 from the swap, the output MSE over the 3,000 symbols
+that end at symbol 30,000 must lie within 1 dB of the steady state that the LMS
 holds from the least-squares taps of the same link. Behind the same bank
 the LMS must also hold the least-squares taps and reach DD mode from the
 reset taps and stay there.
@@ -1889,7 +1901,8 @@ Preload
 ^^^^^^^
 
 The delay in the taps did better than the delay in H on 10 of 10 links, by
-0.22 to 1.67 dB at 30,000 symbols, so firmware keeps it in the taps. The
+0.22 to 1.67 dB over the ten blocks to symbol 30,000, so firmware keeps it
+in the taps. The
 table gives that placement.
 
 .. list-table::
@@ -1898,7 +1911,7 @@ table gives that placement.
    * - Link (seed, phase)
      - Start (dB)
      - DD from block
-     - MSE at 30,000 (dB)
+     - MSE over the ten blocks to symbol 30,000 (dB)
      - Steady state (dB)
      - Symbols to within 1 dB
    * - 2-sps (123, 0.255)
@@ -1962,10 +1975,11 @@ table gives that placement.
      - -9.69
      - 2,100
 
-The preload meets the target on 5 of 5 2-sps links and 3 of 5 low-CSPR
-links. The two misses, the low-CSPR reference link and the link at 0.345
-sample, lie 1.41 and 1.09 dB above the steady state at 30,000 symbols
-although both runs came within 1 dB after 7,630 and 1,680 symbols. The LMS
+By the ten-block figure the preload meets the target on 5 of 5 2-sps links
+and 3 of 5 low-CSPR links. The two misses, the low-CSPR reference link and
+the link at 0.345 sample, lie 1.41 and 1.09 dB above the steady state over
+the ten blocks to symbol 30,000, although both runs came within 1 dB after
+7,630 and 1,680 symbols. The LMS
 at 2^-10 drifts away again from a start close to the optimum, as it does on
 the 40 km low-CSPR link (0.82 dB above). The bank placement missed on more
 links (table not shown, same make target).
@@ -2180,7 +2194,7 @@ search and did not show it.
 With the limit, four cases of ``make cdc-startup`` still miss:
 
 * the preload on the low-CSPR reference link (124, 1.716), 1.41 dB above
-  the steady state at 30,000 symbols
+  the steady state over the ten blocks to symbol 30,000
 * the preload on the low-CSPR link (103, 0.345), 1.09 dB above
 * the reset start on the 2-sps link (128, 1.473), DD share 0.99 over the
   last 1,000 blocks
@@ -2219,13 +2233,15 @@ the RTL with the integrator limit:
      - Model
      - Result
    * - 2-sps preload (123, 0.255)
-     - from -10.12 dB, DD from block 44, -10.94 dB at 30,000 symbols
+     - from -10.12 dB, DD from block 44, -10.94 dB over the ten blocks to
+       symbol 30,000
        (+0.14 dB against -11.08 dB), within 1 dB after 700 symbols
      - -0.57 dB
      - target met, but the test's check that design and model agree
        within 0.5 dB fails (0.71 dB apart)
    * - low-CSPR preload (124, 1.716)
-     - from -7.55 dB, DD from block 51, -8.44 dB at 30,000 symbols
+     - from -7.55 dB, DD from block 51, -8.44 dB over the ten blocks to
+       symbol 30,000
        (+1.25 dB against -9.69 dB), within 1 dB after 9,240 symbols
      - +1.72 dB
      - target missed

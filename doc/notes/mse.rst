@@ -116,8 +116,8 @@ table. With ``M1 = max(M, 1)``:
 
 197283 is ``floor(2^16·10·log10(2) + 1/2)``. The table takes the upper end
 of each mantissa interval, so that ``M = 0xFFFF`` reads as exactly 0 dB, as
-the register map gives. The error is at most 0.017 dB, always toward a lower
-SNR. The largest value is 0x3026 (48.15 dB, at ``M`` of 0 or 1).
+the register map gives. The error against ``-10·log10(M/2^16)`` lies
+between -0.019 dB and +0.002 dB. The largest value is 0x3026 (48.15 dB, at ``M`` of 0 or 1).
 
 Noise scale
 -----------

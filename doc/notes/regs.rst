@@ -497,18 +497,28 @@ edge:
 
    * - Counter
      - Increment
+     - Driven by
    * - ``CLIP_COUNT``
      - ``i_clip_count``
+     - ingress ``o_clip_count``
    * - ``FLOOR_COUNT``
      - ``i_floor_count``
+     - log ``o_floor_count``
    * - ``LOST_VALID_COUNT``
      - ``i_lost_valid``
+     - ingress ``o_lost_valid``
    * - ``DROP_COUNT``
      - ``i_drop``
+     - output buffer ``o_drop``
    * - ``SLIP_COUNT``
      - ``i_slip``
+     - LMS engine ``o_slip``
    * - ``MODE_CHANGE_COUNT``
      - ``i_mode_change``
+     - LMS engine ``o_mode_change``
+
+Each increment input is the unit's output port in the same cycle, with no
+register between them.
 
 With ``inc`` the increment in cycle ``c``, the counter after the edge that
 ends cycle ``c`` is ``inc`` when ``CMD.CLEAR_COUNTERS`` is written in cycle
@@ -521,7 +531,11 @@ Interrupts
 
 The sources of ``IRQ_STATUS`` are, bit by bit: ``i_lost_valid``, ``i_drop``,
 ``i_slip``, ``i_snap_done`` while ``SNAP_BUSY`` is set, ``i_tap_sat``,
-``i_mode_change``, an ignored APPLY, ``i_cdc_sat`` and ``i_kernel_sat``. Bit
+``i_mode_change``, an ignored APPLY, ``i_cdc_sat`` and ``i_kernel_sat``.
+Each source input is the unit's output port in the same cycle, with no
+register between them: ``i_tap_sat`` and ``i_kernel_sat`` are ``o_tap_sat``
+and ``o_kernel_sat`` of the tap bank, ``i_cdc_sat`` is ``o_sat`` of the
+compensator, and the others are the ports of the counter table above. Bit
 7 is masked out of ``IRQ_STATUS`` and ``IRQ_ENABLE`` when ``CDC = 0`` and bit
 8 when ``VOLTERRA = 0``, so they can never be set there. Each byte of the
 written data acts only with its strobe. At the edge that ends cycle ``c`` each bit becomes
@@ -543,3 +557,29 @@ and ``STATUS.CDC_BANK`` return their inputs in the access cycle,
 zero-extended. ``STATUS.CDC_BANK``
 reads zero when ``CDC = 0``. The units update these once per valid block and
 set their reset values.
+
+Each monitor input is the unit's output port in the same cycle, with no
+register between them, so a read in cycle ``A`` returns the port as it is
+in cycle ``A``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Driven by
+   * - ``AGC_GAIN``
+     - ingress ``o_gain``
+   * - ``CARRIER_EST``
+     - carrier ``o_level``
+   * - ``MSE``, ``SNR_DB``
+     - MSE ``o_mse``, ``o_snr_db``
+   * - ``CPR_PHASE``
+     - phase tracker ``o_theta``
+   * - ``LMS_Z2``, ``LMS_Z4``
+     - LMS engine ``o_z2_mean``, ``o_z4_mean``
+   * - ``STATUS.DD_MODE``, ``STATUS.MODE_HOLD``
+     - LMS engine ``o_dd_mode``, ``o_mode_hold``
+   * - ``STATUS.ACTIVE_BANK``
+     - tap bank ``o_active_bank``
+   * - ``STATUS.CDC_BANK``
+     - compensator ``o_active_bank``
