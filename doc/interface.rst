@@ -432,10 +432,10 @@ When requests meet on one register or resource the outcome is:
        ``max(KI_SHIFT, KP_SHIFT + 4, 8)`` with the stored ``KP_SHIFT``,
        applied to the word after the byte merge, so a write of byte 0 alone
        can raise ``KI_SHIFT``
-   * - ``LMS_POWER_WINDOW`` with ``LOW`` above ``HIGH``
-     - stored as written; the window is empty, so the automatic rule never
-       enters decision-directed mode, and a power below ``LOW`` still sends
-       it back
+   * - ``LMS_POWER_WINDOW`` with ``1.25·LOW`` above ``HIGH``
+     - stored as written; the entry range is empty, so the automatic rule
+       never enters decision-directed mode, and a power below ``LOW`` still
+       sends it back
    * - ``LMS_CTRL.STEP_K`` written outside 6 to 16
      - stored clamped to 6 or 16
    * - ``LOG_FLOOR`` written as 0
@@ -620,8 +620,8 @@ reserved.
      - 0x8028
      - [7:0] ``LOW``, [15:8] ``HIGH``, unsigned 2.6 multiples of the
        constellation's mean power. The LMS enters decision-directed mode
-       only while the running output power is inside ``[LOW, HIGH]``, and
-       returns to radius-directed mode when it falls below ``LOW``
+       only while the running output power is inside ``[1.25·LOW, HIGH]``,
+       and returns to radius-directed mode when it falls below ``LOW``
    * - 0x150
      - ``LMS_K16``
      - SH

@@ -627,10 +627,12 @@ With ``Es`` of the block's order and ``LOW``, ``HIGH`` the fields of
 ``LMS_POWER_WINDOW`` (unsigned 2.6 multiples of ``Es``), the power is
 
 * below the window when ``W < LOW·Es·2^12``
-* inside the window when ``LOW·Es·2^12 <= W <= HIGH·Es·2^12``
+* at the entry level when ``4·W >= 5·LOW·Es·2^12`` and ``W <= HIGH·Es·2^12``
 
-Both are compared by multiplication, with no divide. Until ``W`` is loaded
-after a reset the power is neither below nor inside the window.
+A power between ``LOW`` and ``1.25·LOW`` therefore keeps DD mode but does
+not enter it. All three bounds are compared by multiplication, with no
+divide. Until ``W`` is loaded after a reset the power is neither below the
+window nor at the entry level.
 
 Running means
 ~~~~~~~~~~~~~
@@ -769,7 +771,7 @@ cycle, or when it is the tagged block of an apply that changes
 * ``FORCE_MODE = 1`` gives RD and ``FORCE_MODE = 2`` gives DD
 * otherwise, RD goes to DD when the block is not held, it is not in the
   64-QAM constant-modulus stage, ``i_mse < ENTER``, the short-span K is
-  below the K ``ENTER`` threshold and the power is inside the window
+  below the K ``ENTER`` threshold and the power is at the entry level
 * and DD goes to RD when the power is below the window, held or not, or,
   when the block is not held, when ``i_mse > EXIT`` or both the long-span K
   is above the K ``EXIT`` threshold and the short-span K is above the K
@@ -789,7 +791,11 @@ The running MSE is measured against the decisions, so it reads low both at
 convergence and in a collapsed gain, where every symbol is decided onto the
 inner ring. The power window tells the two apart. A power above the window
 does not send the engine back, because decision-directed adaptation pulls a
-high gain down by itself.
+high gain down by itself. A DD state entered too early can settle with its
+power just above ``LOW``, at a gain that DD adaptation raises only slowly.
+The entry level lies a quarter above ``LOW``, so such a state, once the
+power has sent it back, is entered again only after RD mode has raised the
+gain, and not after every hold.
 
 Leaving on ``K`` asks for both spans, because the long span lags. While
 the short-span K of a link that has just improved reads below the entry

@@ -198,8 +198,9 @@ and reads low both at convergence and when the output gain has collapsed,
 when the output sits at a low gain with much residual ISI, or when the
 phase detector has locked falsely. A threshold near -11 dB therefore cannot
 tell these apart alone. Before it enters decision-directed mode, the LMS
-engine also requires the running output power inside ``LMS_POWER_WINDOW``,
-which rejects a collapsed gain, and the short-span fourth moment ``K`` of
+engine also requires the running output power at least 1.25 times the
+lower bound of ``LMS_POWER_WINDOW`` and at most its upper bound, which
+rejects a collapsed gain, and the short-span fourth moment ``K`` of
 the output below its entry threshold (``LMS_K16``, ``LMS_K64``), which
 rejects a state of low gain and much ISI. A long-span ``K`` above the exit
 threshold sends it back. A phase false lock keeps both the power and ``K``
