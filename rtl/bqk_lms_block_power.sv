@@ -22,7 +22,7 @@ module bqk_lms_block_power
     output logic [ BLOCK_POWER_W-1:0]             o_power,        // Pn of the block on i_zc
     output logic [  LMS_FOURTH_W-1:0]             o_fourth,       // Qn of the block on i_zc
     output logic                                  o_below,        // running power below LOW
-    output logic                                  o_inside        // running power in the window
+    output logic                                  o_at_entry      // running power at entry level
 );
 
   localparam int unsigned SYMBOLS = symbols(LANES);
@@ -45,6 +45,10 @@ module bqk_lms_block_power
   localparam int unsigned WINDOW_SHIFT = POWER_FRAC + RUN_SHIFT - WINDOW_FRAC;
   localparam int unsigned ES_W = $clog2(ES_QAM64 + 1);
   localparam int unsigned LEVEL_W = WINDOW_W + ES_W;  // bound times Es
+  localparam int unsigned ENTRY_SCALE = 5;  // entry level of SCALE/2^SHIFT times LOW
+  localparam int unsigned ENTRY_SHIFT = 2;
+  localparam int unsigned ENTRY_ES_W = $clog2(ENTRY_SCALE * ES_QAM64 + 1);
+  localparam int unsigned ENTRY_W = WINDOW_W + ENTRY_ES_W;
 
   // SYMBOL POWER
   logic [SYMBOLS-1:0][    SQUARE_W:0] square;
@@ -258,31 +262,67 @@ module bqk_lms_block_power
       .o_product(high_level)
   );
 
+  // ENTRY LEVEL
+  // LOW is multiplied by the constant SCALE*Es, so that no add sits between
+  // the apply bypass and the compare. 2^SHIFT*W >= SCALE*LOW*Es*2^12 is
+  // compared exactly as W >= SCALE*LOW*Es*2^(12-SHIFT).
+  logic [ENTRY_ES_W-1:0] entry_es;
+  logic [   ENTRY_W-1:0] entry_level;
+  logic                  at_entry;
+
+  assign entry_es = ENTRY_ES_W'(i_qam64 ? ENTRY_SCALE * ES_QAM64 : ENTRY_SCALE * ES_QAM16);
+
+  bqk_lms_product #(
+      .A_W  (WINDOW_W),
+      .B_W  (ENTRY_ES_W),
+      .OUT_W(ENTRY_W)
+  ) u_entry_level (
+      .i_a      (i_low),
+      .i_b      (entry_es),
+      .o_product(entry_level)
+  );
+
   assign below = run_r < (RUN_W'(low_level) << WINDOW_SHIFT);
   assign above = run_r > (RUN_W'(high_level) << WINDOW_SHIFT);
+  assign at_entry = run_r >= (RUN_W'(entry_level) << (WINDOW_SHIFT - ENTRY_SHIFT));
 
   assign o_below = loaded_r && below;
-  assign o_inside = loaded_r && !below && !above;
+  assign o_at_entry = loaded_r && at_entry && !above;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Entry level again from the LOW product, wide enough for any setting
+  localparam int unsigned CHECK_W = RUN_W + ENTRY_SHIFT + $clog2(ENTRY_SCALE + 1);
+  logic entry_reference;
+
+  assign entry_reference = (CHECK_W'(run_r) << ENTRY_SHIFT)
+      >= CHECK_W'(ENTRY_SCALE) * (CHECK_W'(low_level) << WINDOW_SHIFT);
+
   initial begin
     assert (SYMBOLS * MEAN_FACTOR < 2 ** (MEAN_SHIFT + 1))
     else $error("bqk_lms_block_power: mean factor too large for the power width");
+    assert (ENTRY_SCALE >= 2 ** ENTRY_SHIFT && ENTRY_SHIFT <= WINDOW_SHIFT)
+    else $error("bqk_lms_block_power: entry level below LOW or finer than W");
+    assert (ENTRY_W + WINDOW_SHIFT - ENTRY_SHIFT <= RUN_W)
+    else $error("bqk_lms_block_power: entry level too wide for the running power");
   end
 
   a_run_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r <= RUN_MAX);
 
   a_window_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_below && o_inside));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_below && o_at_entry));
 
   a_unloaded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !loaded_r |-> !o_below && !o_inside);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !loaded_r |-> !o_below && !o_at_entry);
+
+  a_entry_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      loaded_r && !above |-> o_at_entry == entry_reference);
 
   a_window_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst) i_valid |-> !$isunknown(
-      {o_below, o_inside}
+      {o_below, o_at_entry}
   ));
 `endif
 

@@ -122,7 +122,7 @@ module bqk_lms_mode
   logic [BLOCK_POWER_W-1:0] power;
   logic [ LMS_FOURTH_W-1:0] fourth;
   logic                     power_below;
-  logic                     power_inside;
+  logic                     power_at_entry;
 
   bqk_lms_block_power #(
       .LANES(LANES)
@@ -141,7 +141,7 @@ module bqk_lms_mode
       .o_power      (power),
       .o_fourth     (fourth),
       .o_below      (power_below),
-      .o_inside     (power_inside)
+      .o_at_entry   (power_at_entry)
   );
 
   // RUNNING MOMENTS
@@ -210,7 +210,7 @@ module bqk_lms_mode
 
   assign mse_enter = cfg.qam64 ? cfg.mse64_enter : cfg.mse_enter;
   assign mse_exit = cfg.qam64 ? cfg.mse64_exit : cfg.mse_exit;
-  assign enter_by_mse_k = (i_mse < mse_enter) && power_inside && k_below && !block_cm;
+  assign enter_by_mse_k = (i_mse < mse_enter) && power_at_entry && k_below && !block_cm;
   assign leave_by_mse_k = (i_mse > mse_exit) || (k_above && k_short_above);
   assign change_by_power = i_valid && automatic_mode && dd_r && power_below;
   assign change_by_mse_k = i_valid && automatic_mode && !held
@@ -336,9 +336,9 @@ module bqk_lms_mode
       {o_dd_mode, o_mode_change, o_mode_hold}
   ));
 
-  a_enter_inside_window :
+  a_enter_at_entry_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
-      i_valid && !dd_r && automatic_mode && !power_inside |=> !dd_r);
+      i_valid && !dd_r && automatic_mode && !power_at_entry |=> !dd_r);
 
   a_enter_needs_k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)

@@ -19,7 +19,7 @@ module bqk_lms_block_power
     output logic [ BLOCK_POWER_W-1:0]             o_power,
     output logic [  LMS_FOURTH_W-1:0]             o_fourth,
     output logic                                  o_below,
-    output logic                                  o_inside
+    output logic                                  o_at_entry
 );
 
 `ifdef FORMAL
@@ -31,32 +31,32 @@ module bqk_lms_block_power
   logic [BLOCK_POWER_W-1:0] power;
   logic [ LMS_FOURTH_W-1:0] fourth;
   logic                     below;
-  logic                     in_window;
+  logic                     at_entry;
 
   always_ff @(posedge i_clk) begin
     o_power_early <= power_early;
     o_power       <= power;
     o_fourth      <= fourth;
     o_below       <= below;
-    o_inside      <= in_window;
+    o_at_entry    <= at_entry;
   end
 `else
   // RANDOM VALUES
-  // The window flags are drawn with a bias that changes every few hundred
-  // cycles, so that long runs inside and below the window occur.
+  // The power flags are drawn with a bias that changes every few hundred
+  // cycles, so that long runs at the entry level and below the window occur.
   int unsigned below_percent = 5;
-  int unsigned inside_percent = 70;
+  int unsigned entry_percent = 70;
 
   always_ff @(posedge i_clk) begin
     if ($urandom % 300 == 0) begin
-      below_percent  <= ($urandom % 2 == 0) ? 0 : $urandom % 20;
-      inside_percent <= 40 + $urandom % 61;
+      below_percent <= ($urandom % 2 == 0) ? 0 : $urandom % 20;
+      entry_percent <= 40 + $urandom % 61;
     end
     o_power_early <= BLOCK_POWER_W'($urandom);
     o_power       <= BLOCK_POWER_W'($urandom);
     o_fourth      <= LMS_FOURTH_W'($urandom);
     o_below       <= ($urandom % 100) < below_percent;
-    o_inside      <= ($urandom % 100) < inside_percent;
+    o_at_entry    <= ($urandom % 100) < entry_percent;
   end
 `endif
 
