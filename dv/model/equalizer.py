@@ -156,6 +156,9 @@ LMS_K_BIN = (396, 410)  # K of 1.547 and 1.602, unsigned 2.8
 LMS_K_CLIP = (240, 1008)  # |z|^2 of 3 Es, LSB 2^-3
 LMS_RING_FLOOR = 3277  # ring errors clipped at 0.8 of the block power
 RUNNING_SHIFT = 4  # running output power over 16 blocks
+# Entry level of the running power, LOW times ENTRY_SCALE/2^ENTRY_SHIFT
+ENTRY_SCALE = 5
+ENTRY_SHIFT = 2
 LONG_SPAN = 4000  # symbols of the running means in 16-QAM
 SHORT_SPAN = 1000
 E64 = 1  # added to both span shifts in 64-QAM
@@ -1050,8 +1053,9 @@ class Equalizer:
             # Window test on W before this block's own update
             es = LMS_ES[zc.qam64]
             below = self.running_loaded and self.running < (settings.power_low * es << 12)
-            inside = (self.running_loaded and not below
-                      and self.running <= (settings.power_high * es << 12))
+            entry_level = ENTRY_SCALE * settings.power_low * es << 12
+            entry = (self.running_loaded and (self.running << ENTRY_SHIFT) >= entry_level
+                     and self.running <= (settings.power_high * es << 12))
             if zc.qam64:
                 k_enter, k_exit = settings.k64_enter, settings.k64_exit
                 mse_enter, mse_exit = settings.mse64_enter, settings.mse64_exit
@@ -1069,7 +1073,7 @@ class Equalizer:
                 # An entry passes all three tests and is logged under the MSE
                 reason = "mse"
                 new_mode = int(not held and not block_cm and cur.mse.mse < mse_enter
-                               and short_k.below(k_enter) and inside)
+                               and short_k.below(k_enter) and entry)
             else:
                 leave_mse = not held and cur.mse.mse > mse_exit
                 leave_k = not held and long_k.above(k_exit) and short_k.above(k_enter)
