@@ -22,7 +22,13 @@ AUTOMATIC_REASONS = ("mse", "k")
 CLOSED = ms.k_word(0, 0x3FF)  # K never below ENTER and never above EXIT
 KEEP_BLOCKS = 3  # blocks into a hold before an apply that must not end it
 GAP_VALID = 0.9  # share of cycles with i_adc_valid in the runs with gaps
-DARK_MARGIN = 0.88  # LOW of the loss tests as a share of the normal power
+# LOW of the loss tests as a share of the normal power. The dark input reads
+# 0.76 of it, so LOW lies just above that and the entry level, 1.25 LOW, just
+# below the normal power. The halved AGC gain reads 0.18, and W falls far
+# below LOW before the gain is restored, so that drop lowers LOW to let W
+# climb back to the entry level within the hold.
+DARK_MARGIN = 0.8
+GAIN_LOSS_MARGIN = 0.5
 
 
 def hold_blocks(order):
@@ -363,7 +369,8 @@ async def test_power_loss_in_hold(dut):
     _, _, pn = await constant_edges(env, bench, bench.level(ms.LEVEL))
     hold = hold_blocks(0)
     low = int(DARK_MARGIN * 16 * pn / (ES[0] << 12))
-    env.log(f"window LOW 0x{low:02x} for W {16 * pn}")
+    gain_low = int(GAIN_LOSS_MARGIN * 16 * pn / (ES[0] << 12))
+    env.log(f"window LOW 0x{low:02x}, then 0x{gain_low:02x} for the gain loss, for W {16 * pn}")
     dark = np.full(LANES, rm.SHADOWS[rm.DARK_LEVEL][0])
     bright = np.full(LANES, startup.CONSTANT_CODE)
     tag = await env.tagged({rm.LMS_K16: ms.K_ALWAYS, rm.LMS_POWER_WINDOW: window(low, 0xFF)})
@@ -371,7 +378,8 @@ async def test_power_loss_in_hold(dut):
 
     for label, drop, restore in (
             ("input at the dark level", dark, bright),
-            ("AGC gain halved", {rm.AGC_GAIN_SET: startup.CONSTANT_GAIN // 2},
+            ("AGC gain halved", {rm.AGC_GAIN_SET: startup.CONSTANT_GAIN // 2,
+                                 rm.LMS_POWER_WINDOW: window(gain_low, 0xFF)},
              {rm.AGC_GAIN_SET: startup.CONSTANT_GAIN})):
         if entry is None:
             env.expect(False, f"{label}: no entry to start from")

@@ -355,11 +355,27 @@ def threshold(field):
     return field * ES_16QAM << 12
 
 
+def entry_level(field):
+    """Lowest W at the entry level of a window whose LOW is ``field``."""
+    return -(-5 * threshold(field) // 4)
+
+
 def window_rule(running, low, high):
-    """Below and inside the window, as the mode switch judges them."""
+    """Below the window and at the entry level, as the mode switch judges
+    them."""
     below = running < threshold(low)
-    inside = threshold(low) <= running <= threshold(high)
-    return below, inside
+    entry = 4 * running >= 5 * threshold(low) and running <= threshold(high)
+    return below, entry
+
+
+def running_path(running, level):
+    """W after each block of a constant Pn until it stops moving. Every W
+    from 8 LSB below to 7 above 16 Pn is a fixed point of the update, so W
+    that rises to a level stops 8 LSB short of 16 Pn."""
+    path = [running]
+    while (following := path[-1] - ((path[-1] + 8) >> 4) + level) != path[-1]:
+        path.append(following)
+    return path
 
 
 def reachable_powers(x_i, x_q):
@@ -385,11 +401,15 @@ def spike_taps(word):
 
 
 class WindowCases:
-    """Power levels and the soft-reset restarts of the window test."""
+    """Power levels and the soft-reset restarts of the window test. W is
+    followed by the update rule from the last reset, so every case checks it
+    exactly."""
 
     def __init__(self, env, powers):
         self.env = env
         self.powers = powers
+        self.running = None
+        self.path = []
 
     async def restart(self, level, setting):
         """Soft reset with the level's bank swapped in and the window applied
@@ -400,6 +420,7 @@ class WindowCases:
         await env.write(rm.CTRL, 1)
         await self.swap(level, {rm.LMS_POWER_WINDOW: setting})
         await env.write(rm.CTRL, 0)
+        self.running, self.path = 16 * level, []
         await env.cycles(100 + (1 << span_shifts(0)[1]))
 
     async def swap(self, level, settings=None):
@@ -408,25 +429,28 @@ class WindowCases:
         await env.load_bank(bank, spike_taps(self.powers[level]), 0)
         await env.apply({**(settings or {}), rm.FFE_CTRL: bank})
         await env.wait_not_busy()
+        if self.running is not None:
+            self.path = running_path(self.running, level)
+            self.running = self.path[-1]
 
-    async def check(self, label, level, setting, expect_dd, changes=0, exact=True):
-        """Mode against the window rule, W against 16 Pn when the level was
-        loaded by a reset, and the mode changes since ``self.count``."""
+    async def check(self, label, level, setting, expect_dd, changes=0):
+        """Mode against the expected one, W against the update rule, and the
+        mode changes since ``self.count``."""
         env = self.env
-        await env.cycles(40)
+        await env.cycles(40 + len(self.path))
         low, high = setting & 0xFF, setting >> 8
         running = env.model.equalizer.running
-        below, inside = window_rule(running, low, high)
+        below, entry = window_rule(running, low, high)
         dd = await env.dd_mode()
         count = await env.read(rm.MODE_CHANGE_COUNT)
         seen = count - self.count
         self.count = count
-        env.log(f"{label}: Pn {level}, W {running} (LOW {threshold(low)}, HIGH "
-                f"{threshold(high)}), below {below}, inside {inside}; DD {dd}, mode changes "
-                f"{seen}")
+        env.log(f"{label}: Pn {level}, W {running} (LOW {threshold(low)}, entry "
+                f"{entry_level(low)}, HIGH {threshold(high)}), below {below}, entry {entry}; DD "
+                f"{dd}, mode changes {seen}")
         failures = []
-        if exact and running != 16 * level:
-            failures.append(f"W {running}, expected {16 * level}")
+        if running != self.running:
+            failures.append(f"W {running}, expected {self.running}")
         if dd != expect_dd:
             failures.append(f"DD mode {dd}, expected {expect_dd}")
         if seen != changes:
@@ -436,11 +460,12 @@ class WindowCases:
 
 @cocotb.test()
 async def test_power_window(dut):
-    """Automatic rule with the MSE thresholds always met: W exactly on LOW
-    and HIGH and one Pn LSB outside them, the reset window one step either
-    side of its edges, LOW above HIGH, and the return to RD mode when the
-    power falls below the window, counted in MODE_CHANGE_COUNT and
-    IRQ_STATUS.MODE_CHANGE."""
+    """Automatic rule with the MSE thresholds always met: W exactly on LOW,
+    on the entry level 1.25 LOW and on HIGH and the nearest levels outside
+    them, W that rises to the entry level and stops short of it, the reset
+    window either side of its edges, a window with no entry level in it, and
+    DD mode kept between LOW and the entry level and left one step below LOW,
+    counted in MODE_CHANGE_COUNT and IRQ_STATUS.MODE_CHANGE."""
     env = StartupEnv(dut, "power window")
     await env.start()
     await env.reset()
@@ -456,67 +481,103 @@ async def test_power_window(dut):
         "the FFE input is not constant"
     reachable = reachable_powers(int(x_i[0]), int(x_q[0]))
 
-    # W exactly on the edge for a window field k, and the nearest levels
-    # either side of it
+    # W exactly on LOW and on the entry level for a window field k, and the
+    # nearest levels either side of them
+    def on_level(running):
+        return running % 16 == 0 and running // 16 in reachable
+
     values = sorted(reachable)
-    field = next(k for k in range(40, 128) if threshold(k) // 16 in reachable)
+    field = next(k for k in range(40, 128) if on_level(threshold(k)) and on_level(entry_level(k)))
     edge = threshold(field) // 16
     under = max(value for value in values if value < edge)
     over = min(value for value in values if value > edge)
+    entry = entry_level(field) // 16
+    entry_under = max(value for value in values if value < entry)
+    entry_over = min(value for value in values if value > entry)
+    between = min(values, key=lambda value: abs(2 * value - edge - entry))
+    no_entry_high = max(k for k in range(field, 0x100) if threshold(k) < entry_level(field))
     low_reset, high_reset = WINDOW_RESET & 0xFF, WINDOW_RESET >> 8
     low_in = min(value for value in values if 16 * value >= threshold(low_reset))
     low_out = max(value for value in values if 16 * value < threshold(low_reset))
+    entry_in = min(value for value in values if 16 * value >= entry_level(low_reset))
+    entry_out = max(value for value in values if 16 * value < entry_level(low_reset))
     high_in = max(value for value in values if 16 * value <= threshold(high_reset))
     high_out = min(value for value in values if 16 * value > threshold(high_reset))
     env.log(f"FFE input {int(x_i[0])} + j{int(x_q[0])}; window field {field}, edge Pn {edge} "
-            f"between levels {under} and {over}; "
-            f"reset window levels {low_out}, {low_in} around LOW and {high_in}, {high_out} "
-            f"around HIGH")
+            f"between levels {under} and {over}, entry Pn {entry} between levels {entry_under} "
+            f"and {entry_over}, level {between} between them, HIGH field {no_entry_high} under "
+            f"the entry level; reset window levels {low_out}, {low_in} around LOW, "
+            f"{entry_out}, {entry_in} around the entry level and {high_in}, {high_out} around HIGH")
     cases = WindowCases(env, reachable)
     cases.count = await env.read(rm.MODE_CHANGE_COUNT)
     failures = []
     open_high = window(field, 0xFF)
     open_low = window(1, field)
     empty = window(field, field - 1)
+    no_entry = window(field, no_entry_high)
 
-    # LOW edge
+    # LOW edge, below the entry level
     await cases.restart(edge, open_high)
-    failures += await cases.check("W on LOW", edge, open_high, True, changes=1)
+    failures += await cases.check("W on LOW", edge, open_high, False)
     await cases.restart(under, open_high)
     failures += await cases.check("W just below LOW", under, open_high, False)
+    await cases.restart(between, open_high)
+    failures += await cases.check("W between LOW and the entry level", between, open_high, False)
+
+    # entry level
+    await cases.restart(entry, open_high)
+    failures += await cases.check("W on the entry level", entry, open_high, True, changes=1)
+    await cases.restart(entry_under, open_high)
+    failures += await cases.check("W just below the entry level", entry_under, open_high, False)
+    await cases.swap(entry)
+    failures += await cases.check("W rising to the entry level", entry, open_high, False)
 
     # HIGH edge
     await cases.restart(edge, open_low)
     failures += await cases.check("W on HIGH", edge, open_low, True, changes=1)
     await cases.swap(over)
-    failures += await cases.check("DD, W rising above HIGH", over, open_low, True,
-                                  exact=False)
+    failures += await cases.check("DD, W rising above HIGH", over, open_low, True)
     await cases.restart(over, open_low)
     failures += await cases.check("W just above HIGH", over, open_low, False)
 
     # reset window
-    for level, expect, label in ((low_in, True, "reset window, just above LOW"),
+    for level, expect, label in ((low_in, False, "reset window, just above LOW"),
                                  (low_out, False, "reset window, just below LOW"),
+                                 (entry_in, True, "reset window, just above the entry level"),
+                                 (entry_out, False, "reset window, just below the entry level"),
                                  (high_in, True, "reset window, just below HIGH"),
                                  (high_out, False, "reset window, just above HIGH")):
         await cases.restart(level, WINDOW_RESET)
         failures += await cases.check(label, level, WINDOW_RESET, expect, changes=int(expect))
 
-    # return to RD when the power falls below the window
-    await cases.restart(edge, open_high)
-    failures += await cases.check("W on LOW again", edge, open_high, True, changes=1)
+    # DD kept down to LOW, then the return to RD when the power falls below it
+    await cases.restart(entry, open_high)
+    failures += await cases.check("W on the entry level again", entry, open_high, True, changes=1)
     await env.write(rm.IRQ_STATUS, 0x7F)
-    await cases.swap(over)
-    failures += await cases.check("DD, W rising", over, open_high, True, exact=False)
+    await cases.swap(entry_over)
+    failures += await cases.check("DD, W rising", entry_over, open_high, True)
+    await cases.swap(between)
+    failures += await cases.check("DD, W between LOW and the entry level", between, open_high,
+                                  True)
+    await cases.swap(edge)
+    failures += await cases.check("DD, W falling onto LOW", edge, open_high, True)
     irq_before = await env.read(rm.IRQ_STATUS)
     await cases.swap(under)
-    failures += await cases.check("DD, W falling below LOW", under, open_high, False,
-                                  changes=1, exact=False)
+    crossing = next(index for index, running in enumerate(cases.path)
+                    if running < threshold(field))
+    env.log(f"W falls {cases.path[crossing - 1]}, {cases.path[crossing]} across LOW "
+            f"{threshold(field)}")
+    failures += await cases.check("DD, W falling below LOW", under, open_high, False, changes=1)
     irq_after = await env.read(rm.IRQ_STATUS)
     env.log(f"IRQ_STATUS 0x{irq_before:02x} before the fall, 0x{irq_after:02x} after it")
     if irq_before >> rm.IRQ_MODE_CHANGE & 1 or not irq_after >> rm.IRQ_MODE_CHANGE & 1:
         failures.append(f"IRQ_STATUS.MODE_CHANGE {irq_before >> rm.IRQ_MODE_CHANGE & 1} "
                         f"before and {irq_after >> rm.IRQ_MODE_CHANGE & 1} after the fall")
+
+    # HIGH under the entry level: never entered
+    await cases.restart(entry, no_entry)
+    failures += await cases.check("HIGH under the entry level, W on the entry level", entry,
+                                  no_entry, False)
 
     # LOW above HIGH: stored as written, never entered, a fall still returns
     await cases.restart(edge, empty)
@@ -532,7 +593,7 @@ async def test_power_window(dut):
                                   changes=1)
     await cases.swap(under)
     failures += await cases.check("empty window, W falling below LOW", under, empty, False,
-                                  changes=1, exact=False)
+                                  changes=1)
 
     env.background = env.idle_source()
     await env.drain()
