@@ -265,15 +265,16 @@ none, and the test or run that covers it.
      - high
      - The radius-directed error carries a common-scale term, twice the
        block power's distance from ``Es``, and entering decision-directed
-       mode also needs the running power inside ``LMS_POWER_WINDOW``. A
-       power below the window sends the engine back.
+       mode also needs the running power at the entry level of
+       ``LMS_POWER_WINDOW``. A power below the window sends the engine
+       back.
      - ``startup_14`` and ``startup_lowcspr_14`` (gain 0.35, a start 10 dB
        above steady state, the window edges, forced radius-directed mode),
        ``lms_target_140`` and ``lms_target_lowcspr_140`` (8,000 blocks of
        forced radius-directed mode, start-up from ``i_rst_n``) and
-       ``make lms-startup``. The gain-0.35 start passes in the 2-sps build.
-       The starts with much ISI and the low-CSPR gain-0.35 start fail and
-       are listed in ``dv/tests/known_failing.tsv``.
+       ``make lms-startup``. At 14 lanes the starts with much ISI and both
+       gain-0.35 starts fail and are listed in
+       ``dv/tests/known_failing.tsv``.
    * - DR-27
      - A prefetch that reads ahead of ``i_tready`` loses its data after a
        one-cycle stall, so three entries go per stall, ``o_tvalid`` drops
@@ -572,3 +573,21 @@ none, and the test or run that covers it.
        ``volterra_target_140`` (10 dB and 8 dB CSPR at 0 km, 8 dB at
        40 km) and ``volterra_target_lowcspr_140`` (6 dB), each with the
        kernel off beside it.
+   * - DR-49
+     - A low-CSPR start from ``i_rst_n`` on a clean 14 dB CSPR link enters
+       decision-directed mode with the running power just above ``LOW``,
+       settles in a state of low gain (0.64 to 0.69 of ``Es``) that
+       decision-directed adaptation raises only slowly, and leaves it
+       whenever the power dips below ``LOW``, to enter again 17 blocks
+       later: 35 mode changes in 4,000 blocks at 140 lanes, with the MSE
+       inside both thresholds.
+     - medium
+     - Decision-directed mode is entered only at 1.25 times ``LOW`` and
+       still left below ``LOW``, in both orders and every build, so a
+       state that the power has left is entered again only after
+       radius-directed mode has raised the gain. A longer hold after a
+       power exit did not stop the changes in the model.
+     - ``lowcspr_startup_140`` (``make targets``), ``test_power_window`` of
+       ``startup_14`` and ``startup_lowcspr_14``, and ``make lms-startup``
+       and ``make cma-startup``. The 2-sps gain-0.35 start at 14 lanes now
+       stays in radius-directed mode (known issues).

@@ -7,48 +7,57 @@ a limit of the block, with its reason.
 LMS adaptation
 --------------
 
-* Six LMS tests at 14 lanes still fail, with the mode hold in, and design
+* Seven LMS tests at 14 lanes fail, with the mode hold and the entry
+  level in, and design
   and model agree on every beat of each (``make test``). The loop gain per
   block is the same at both lane counts, so a 14-lane build adapts ten
   times as fast per symbol with ten times the gradient noise, and the same
   cases at 140 lanes are the product's figures:
 
   * From taps 10 dB above steady state the 2-sps build enters
-    decision-directed mode after 2,994 blocks but leaves it again and ends
-    1.53 dB low in gain, and the low-CSPR build does not enter it in 4,000
+    decision-directed mode after 2,620 blocks but leaves it again and ends
+    1.65 dB low in gain, and the low-CSPR build does not enter it in 4,000
     blocks, 1.29 dB low (``startup_14`` and ``startup_lowcspr_14``,
     ``test_startup_above_steady_state``). At 140 lanes the same start ends
     in decision-directed mode within 0.3 dB of gain in the 2-sps build,
     1.08 dB above the float taps' MSE, and in the low-CSPR build not held,
-    1.77 dB above (``make lms-startup``, row 10 dB above), because
+    1.69 dB above (``make lms-startup``, row 10 dB above), because
     radius-directed mode removes the ISI slowly.
-  * The low-CSPR start from a gain of 0.35 stays in radius-directed mode
-    for 4,000 blocks, 1.26 dB low in gain (``test_startup_low_gain``). At
-    140 lanes it enters decision-directed mode after 1,121 blocks and
-    passes (``make lms-startup``).
+  * The start from a gain of 0.35 stays in radius-directed mode for
+    4,000 blocks, 1.59 dB (2-sps) and 1.26 dB (low-CSPR) low in gain
+    (``startup_14`` and ``startup_lowcspr_14``, ``test_startup_low_gain``).
+    At 14 lanes the radius-directed error raises the gain slowly, and the
+    2-sps run holds the running power at or below 0.76 of ``Es``, under the
+    entry level of 0.78. The 2-sps test passed while decision-directed
+    mode was entered at ``LOW``, after 15 mode changes, and fails since the
+    entry level went in. At 140 lanes both starts enter decision-directed
+    mode once, after 1,851 and 1,276 blocks, and pass (``make
+    lms-startup``).
   * The false state is left after 56 blocks (2-sps, by the power, inside
     the hold that the return to automatic starts) and 182 blocks
     (low-CSPR, by ``K`` after the hold), and decision-directed mode is
-    entered again after 1,906 and 2,926 blocks but not held over the last
-    300, 1.14 dB and 0.99 dB low in gain (``mode_switch_14`` and
+    entered again after 2,076 and 2,926 blocks, held over the last 300
+    blocks in the 2-sps build but not in the low-CSPR build, 1.04 dB and
+    0.98 dB low in gain (``mode_switch_14`` and
     ``mode_switch_lowcspr_14``, ``test_false_state``). At 140 lanes both
     pass, left by ``K`` after 62 and 69 blocks and 0.66 and 0.81 dB low
     in gain (``make targets``, ``lms_target_140``,
     ``lms_target_lowcspr_140``).
   * Forced radius-directed mode at k = 6 on a clean 16-QAM link rises
-    2.11 dB over 320 blocks in the 2-sps build
+    2.09 dB over 320 blocks in the 2-sps build
     (``mode_switch_14::test_rd_stability_16qam``), where the same case at
     140 lanes rises 0.51 dB (``lms_target_140``).
-* ``make lms-startup`` exits 1 on seven of its 26 16-QAM rows at 140
-  lanes, as before the mode hold, and on seven of its twelve 64-QAM rows
-  (next item). The starts from the reset taps, 10 dB above steady state
-  and at a 3T/8 delay end 1.0 to 1.8 dB above the floating-point taps'
-  MSE, and forced radius-directed mode at k = 10 rises 1.00 dB on the
-  2-sps link, where the frozen taps alone rise 0.72 dB over the same
+* ``make lms-startup`` exits 1 on six of its 26 16-QAM rows at 140
+  lanes and on seven of its twelve 64-QAM rows (next item). The starts
+  from the reset taps and 10 dB above steady state, and the low-CSPR
+  start at a 3T/8 delay, end 1.0 to 1.7 dB above the floating-point
+  taps' MSE, and forced radius-directed mode at k = 10 rises 1.00 dB on
+  the 2-sps link, where the frozen taps alone rise 0.72 dB over the same
   blocks. The low-CSPR starts 10 dB above steady state and at a 3T/8 delay
-  change mode 8 and 14 times, at least one short span apart, because
-  their ``K`` of 1.57 sits at the exit threshold, and are not in
-  decision-directed mode over all of the last 100 blocks.
+  change mode 8 and 10 times, at least one short span apart, because
+  their ``K`` of 1.56 to 1.57 sits at the exit threshold, and are not in
+  decision-directed mode over all of the last 100 blocks. These changes
+  are by ``K`` and the MSE, not by the power.
 * LMS stability at k = 6 in decision-directed mode
   is missed in the low-CSPR build (``make targets``,
   ``target_lowcspr_140::test_lms_stability``, 1.45 dB against a limit of
@@ -77,23 +86,17 @@ LMS adaptation
   in agreement on every beat (``make test``, ``qam64_14`` and
   ``qam64_lowcspr_14``): the 40 km reset starts stay in the
   constant-modulus stage (+1.74 dB in the 2-sps build, +3.64 dB in the
-  low-CSPR build), the 2 km starts end 1.66 and 2.04 dB low in gain, and
+  low-CSPR build), the 2 km starts end 1.64 and 2.04 dB low in gain, and
   the preloads 1.15 and 1.70 dB high. In the model the 14-lane 2-sps
   starts are not held after 120,000 blocks.
 * Further 64-QAM limits from ``make cma-startup``: the least-squares taps
   of the 2 km link at 20 dB CSPR need 33.3 to 36.3 in one part, past the
-  tap range of 32, so the 14-lane starts saturate taps (948 and 1,404
+  tap range of 32, so the 14-lane starts saturate taps (1,131 and 1,404
   updates); forced radius-directed mode at k = 6 rises 1.00 to 1.28 dB
   against the 1 dB allowed, where the frozen taps rise 0.35 to 0.58 dB
   over the same windows; and the 64-QAM MSE register reads -18 to
   -19 dB in good and bad states alike, so ``LMS_MSE64`` keeps the
   16-QAM values and ``K`` alone separates them.
-* The figures of three 16-QAM known-failing rows moved with this RTL and
-  the reworked benches, with design and model still equal on every beat:
-  ``startup_14::test_startup_above_steady_state`` now ends 1.69 dB low in
-  gain at -7.23 dB, ``mode_switch_14::test_false_state`` 1.04 dB low and
-  ``mode_switch_14::test_rd_stability_16qam`` +2.09 dB. The cause of the
-  shift was not traced.
 * The low-CSPR build misses the 40 km convergence target on at least one
   sampling phase. From the firmware preload at ``k = 10`` on the 40 km
   reference link of the low-CSPR kernel build's convergence test (seed

@@ -206,6 +206,14 @@ and records each suite's wall time. The 140-lane target measurements are in
        start from ``i_rst_n`` with every register at its reset value, the
        false state at 140 lanes, and forced radius-directed stability at
        k = 6 and 16 in 16-QAM and 64-QAM
+   * - ``lowcspr_startup`` (``make targets``)
+     - ``bqk_top`` in the low-CSPR build
+     - start from ``i_rst_n`` on a clean 16-QAM link (14 dB CSPR, 35 dB
+       SNR against the carrier-signal beat, roll-off 0.01) with a small
+       spike preloaded: at most one mode change after the first entry into
+       decision-directed mode, the output MSE within 1 dB of the float
+       receiver's within 8,000 cycles, and decision-directed mode held
+       over 300 blocks after it, with the bit-exact model in step
    * - ``cdc_target`` (``make targets``)
      - ``bqk_top`` with ``CDC = 1`` in each build
      - throughput and latency at 140 lanes over 10,000 cycles with

@@ -882,6 +882,11 @@ entry threshold therefore asks for about 8 dB of SNR:
   stayed in them. With 0x30 (0.75) it left them but changed mode up to 220
   times in 3,000 blocks, and the margin to the low-CSPR link at convergence
   was 0.3 dB.
+* The entry level of ``1.25·LOW`` (0.78) lies below the running power
+  that forced RD mode holds on both reference links (0.85 of ``Es`` in
+  the median on the low-CSPR link) and above the DD states of an early
+  entry. An entry at 1.375·LOW (0.86) was reached by only 28 % of the
+  low-CSPR link's blocks in forced RD mode.
 * ``HIGH = 0x80`` (2.0) keeps DD mode off above a gain of about 1.4.
 
 Results at ``k = 10`` after 4,000 blocks, gain and output MSE against the
@@ -917,15 +922,15 @@ more than 1 dB above it (0.905 and -11.77 dB on the 2-sps link, 0.855 and
      - 1,040 (1), fails
      - 0.795, -8.49, 1.549
    * - gain 0.35
-     - 1,334 (5)
-     - 0.898, -11.54, 1.446
-     - 1,121 (1)
-     - 0.844, -10.00, 1.514
+     - 1,851 (1)
+     - 0.897, -11.54, 1.446
+     - 1,276 (1)
+     - 0.844, -10.01, 1.514
    * - gain 0.5
-     - 909 (9)
-     - 0.902, -11.66, 1.442
-     - 828 (1)
-     - 0.847, -10.08, 1.510
+     - 1,512 (1)
+     - 0.901, -11.66, 1.442
+     - 1,105 (1)
+     - 0.850, -10.09, 1.508
    * - gain 1.4
      - 454 (1)
      - 0.905, -11.69, 1.432
@@ -940,7 +945,7 @@ more than 1 dB above it (0.905 and -11.77 dB on the 2-sps link, 0.855 and
      - 752 (1)
      - 0.891, -11.00, 1.446
      - 1,364 (9)
-     - 0.822, -9.43, 1.543
+     - 0.820, -9.43, 1.543
    * - MSE -5 dB
      - 567 (1)
      - 0.899, -11.35, 1.439
@@ -955,32 +960,33 @@ more than 1 dB above it (0.905 and -11.77 dB on the 2-sps link, 0.855 and
      - 880 (1), fails
      - 0.882, -10.69, 1.451
      - 2,530 (8), fails
-     - 0.823, -8.40, 1.568
+     - 0.826, -8.48, 1.565
    * - delay T/4
      - 456 (1)
      - 0.897, -11.43, 1.444
      - 583 (5)
      - 0.849, -10.07, 1.509
    * - delay 3T/8
-     - 828 (3), fails
-     - 0.871, -10.74, 1.465
-     - 1,450 (14), fails
-     - 0.795, -8.79, 1.567
+     - 828 (3)
+     - 0.874, -10.79, 1.463
+     - 1,450 (10), fails
+     - 0.802, -8.95, 1.559
    * - false state
      - 1,000 (0)
      - 0.899, -11.50, 1.442
      - 1,928 (3)
-     - 0.828, -9.77, 1.530
+     - 0.833, -9.81, 1.525
 
-The table was run with the mode hold and the exit on both spans. Against
-the rule without them, only the number of changes moved (15 to 5 and 13 to
-9 for the 2-sps starts at a gain of 0.35 and 0.5, 16 to 14 for the
-low-CSPR 3T/8 delay) and the low-CSPR 3T/8 row by 0.16 dB. Both links
+The table was run with the mode hold, the exit on both spans and the entry
+level. Without the entry level, entering at ``LOW``, the 2-sps starts at a
+gain of 0.35 and 0.5 entered DD mode after 1,334 and 909 blocks with 5 and
+9 changes, the low-CSPR 3T/8 delay changed mode 14 times, and the 2-sps
+3T/8 delay ended 1.03 dB above the first row. Both links
 reached DD mode from every start, from the reset taps at block 351 and
 1,040, and no run settled in a collapsed gain or in the false state.
 The low-CSPR link left the false state for RD mode and entered DD mode
 again at block 1,928, with three changes in all. The 2-sps link stayed in
-DD mode, where its false state is not stable, and converged. Seven rows
+DD mode, where its false state is not stable, and converged. Six rows
 fail the criteria of the study, so ``make lms-startup`` exits with an
 error:
 
@@ -991,14 +997,15 @@ error:
   modes, not a state that ``K`` could reject (``K`` of 1.47 and 1.55 against
   1.44 and 1.50 at the first row).
 * The start 10 dB above the floating-point taps enters DD mode at block 880
-  (2-sps) and 2,530 (low-CSPR) and ends 1.08 dB and 1.77 dB above the first
+  (2-sps) and 2,530 (low-CSPR) and ends 1.08 dB and 1.69 dB above the first
   row, with the gain within 0.3 dB. The low-CSPR run changes mode 8 times
   and is not in DD mode over all of the last 100 blocks, because its ``K``
   of 1.57 sits at the exit threshold while the ISI is still being removed.
   The mode hold keeps these changes at least one short span apart.
-* The 3T/8 delay ends 1.03 dB (2-sps) and 1.39 dB (low-CSPR) above the
-  first row, the low-CSPR run also 0.63 dB low in gain. The low-CSPR run
-  changes mode 14 times near the end, for the same reason (``K`` of 1.57).
+* The low-CSPR 3T/8 delay ends 1.22 dB above the first row and 0.55 dB
+  low in gain, and changes mode 10 times near the end, for the same
+  reason (``K`` of 1.56). The 2-sps 3T/8 delay ends 0.98 dB above the
+  first row and passes.
 * Forced RD mode at ``k = 10`` rises 1.00 dB on the 2-sps link, on the
   limit of the study. With the taps frozen the same 100-block windows rise
   0.72 dB above the first, so most of the rise is the spread of the link's
@@ -1419,12 +1426,14 @@ nearest-ring stage alone).
 
 At 14 lanes the reset starts of the same symbols (120,000 blocks, split
 from the 140-lane input) fall short. The low-CSPR link ends held in DD mode
-at a gain of 0.957 and -16.60 dB and passes, but the 2-sps 40 km and 2 km
-links are not held in DD mode over the last 1,000 blocks and end at -12.02
-and -13.59 dB, 4.6 and 4.7 dB above the first rows at 140 lanes. Each of the
-three changes mode 14 to 21 times, the first entries after 516 blocks, while
-the front end's transient still reads a low ``K``, and each such entry is
-left by the power test.
+at a gain of 0.959 and -16.66 dB and passes, but the 2-sps 40 km and 2 km
+links are not held in DD mode over the last 1,000 blocks and end at -12.00
+and -13.65 dB, 4.6 and 4.7 dB above the first rows at 140 lanes. The three
+change mode 2 to 5 times, with the first entries after 1,389 to 1,878
+blocks. With the entry at ``LOW`` instead of the entry level they changed
+mode 14 to 21 times, the first entries after 516 blocks, while the front
+end's transient still read a low ``K``, and the power test left each such
+entry.
 
 The runs that set the choices, all on the reset starts:
 
