@@ -360,7 +360,7 @@ done
 # with the parameters that its parent gives it. The stages of a synthesis of
 # the unit alone, with the same settings, serve as hints.
 prepare_unit() {
-  local module=$1 unit folder boxes
+  local module=$1 unit folder boxes clock
   unit=$(unit_of "$module")
   folder="$work/units/${module//\$/.}"
   rm -rf "$folder"
@@ -379,6 +379,10 @@ prepare_unit() {
     hints="hints: ['in/stages']"
   fi
   copy_libraries "$folder"
+  # The LMS products have no clock, and eqcheck refuses a job that names a
+  # clock its top does not have (golden-lacks-named-port).
+  clock="clock: ['$EQ_CLOCK']"
+  grep -qw -- "$EQ_CLOCK" "$folder/in/net.v" || clock=""
   cat > "$folder/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -389,7 +393,7 @@ liberty_files: [$libs]
 mode: replace
 golden_x: $EQ_GOLDEN_X
 coarse_cells: true
-clock: ['$EQ_CLOCK']
+$clock
 $hints
 budget_wall_s: $EQ_UNIT_WALL_S
 budget_rss_gb: $EQ_UNIT_RSS_GB
