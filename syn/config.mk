@@ -35,6 +35,10 @@ export TNS_END_PERCENT = 100
 # one of 20 ps a miss of 0.4 ps on the compensated low-CSPR top, which kept
 # 3 ps at 40 ps.
 export HOLD_SLACK_MARGIN = 40
+# Setup is repaired to 20 ps, and hold repair keeps that much setup slack.
+# Without it hold buffers on APB input paths of the compensated low-CSPR
+# top left 11.5 ps of setup after global route and -6.3 ps after routing.
+export SETUP_SLACK_MARGIN = 20
 
 # REPORTS
 # Slack at each corner and the routing state, for the layout check
