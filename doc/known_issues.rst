@@ -40,13 +40,13 @@ LMS adaptation
     blocks in the 2-sps build but not in the low-CSPR build, 1.04 dB and
     0.98 dB low in gain (``mode_switch_14`` and
     ``mode_switch_lowcspr_14``, ``test_false_state``). At 140 lanes both
-    pass, left by ``K`` after 62 and 69 blocks and 0.66 and 0.81 dB low
+    pass, left by ``K`` after 62 and 69 blocks and 0.66 and 0.79 dB low
     in gain (``make targets``, ``lms_target_140``,
     ``lms_target_lowcspr_140``).
   * Forced radius-directed mode at k = 6 on a clean 16-QAM link rises
     2.09 dB over 320 blocks in the 2-sps build
     (``mode_switch_14::test_rd_stability_16qam``), where the same case at
-    140 lanes rises 0.51 dB (``lms_target_140``).
+    140 lanes rises 0.69 dB (``lms_target_140``).
 * ``make lms-startup`` exits 1 on six of its 26 16-QAM rows at 140
   lanes and on seven of its twelve 64-QAM rows (next item). The starts
   from the reset taps and 10 dB above steady state, and the low-CSPR
@@ -102,7 +102,7 @@ LMS adaptation
   reference link of the low-CSPR kernel build's convergence test (seed
   144), with the kernel off, the release low-CSPR build ends 1.42 dB above
   the steady state over the ten blocks to symbol 30,000, in a run outside
-  the make targets. On its own target link it ends 0.74 dB above
+  the make targets. On its own target link it ends 0.68 dB above
   (``make targets``, ``convergence_lowcspr_140``). The drift is in
   decision-directed mode after the swap, as behind the 80 km bank.
 * The 140-lane convergence tests and the compensator's start-up study
@@ -124,7 +124,7 @@ Dispersion compensator
   symbols (``make
   targets``, ``cdc_lms_target_lowcspr_140``), and in the model study on
   two of its five sampling phases (``make cdc-startup``, which exits 1),
-  a slow drift in decision-directed mode after the swap like the 0.74 dB
+  a slow drift in decision-directed mode after the swap like the 0.68 dB
   at 40 km. The 2-sps target test meets the target (+0.14 dB) but fails
   its own check that a separate model run of the link agrees within
   0.5 dB (the model ends -0.57 dB). The model study's reset start misses
@@ -187,11 +187,19 @@ Reconstruction and loops
 Timing and equivalence
 ----------------------
 
-* No sign-off run (the 140-lane syntheses of the tops, the 14-lane
-  layouts, their equivalence checks and netlist simulations) was made on
-  the present RTL, which moved every LMS product into a module, changed the
-  ring errors and added the 64-QAM constant-modulus stage and the Volterra
-  kernel builds. The figures of measured results are of the RTL before it.
+* The 140-lane syntheses of the four tops were not run on the present
+  RTL, which moved every LMS product into a module, changed the ring
+  errors, added the 64-QAM constant-modulus stage, the Volterra kernel
+  builds and the entry level of the power window. Their figures are of an
+  earlier RTL. The 14-lane layouts, their equivalence with the
+  synthesized netlists and the netlist simulations are of the present
+  RTL.
+* The compensated 2-sps 14-lane layout keeps 5.2 ps of setup at the slow
+  corner, on an APB input path through hold buffers, and was laid out
+  before setup was repaired to 20 ps. The compensated low-CSPR layout
+  missed by 6.3 ps on the same kind of path without that setting. Hold
+  buffers against the 50 ps minimum input delay and the clock tree's
+  latency take most of these paths.
 * On the RTL of the last sign-off the compensated 2-sps 140-lane top
   missed our +50 ps aim by the layout estimate, though it met the period
   (+30.9 ps, on the LMS ring error, ``make synth BUILD_VARIANT=2sps_cdc``).

@@ -7,22 +7,18 @@ which repeat the release targets on the 80 km link and add a 0.05 dB
 budget for the stage. The +50 ps aim of the synthesis rows is our own
 margin for layout, not a requirement.
 
-The sign-off rows (the 140-lane syntheses of all four builds, the 14-lane
-layouts with their equivalence checks and netlist simulations) are of the
-RTL before the present one, which added the LMS mode hold, the per-tap
-saturation flags of the tap bank, the demapper's digit decode and the
-phase tracker's integrator limit. They were not run again on the present
-RTL, which keeps every LMS product as a module of its own, forms the ring
-errors from terms summed a cycle ahead, adds the 64-QAM constant-modulus
-stage and adds the Volterra kernel builds. Only the rows that say so were
-run on the present RTL or close to it: the LMS units' equivalence by
-units, the compensated 2-sps synthesis after the ring error change, the
-kernel's unit syntheses, and the test, coverage, mutant, formal and
-target rows of the kernel and of the 64-QAM stage. The test suites,
-coverage, mutant and formal runs of ``make ci`` are of the present RTL.
-The 140-lane target rows of the release and compensated builds were not
-run again. Rows that name an earlier revision were not run again. The
-model studies ran on the present model.
+The present RTL enters decision-directed mode at 1.25 times the power
+window's lower bound. On it we ran the 14-lane layouts of the four builds
+without the kernel, the equivalence of each routed netlist with its
+synthesized netlist, the netlist simulations, the equivalence by units of
+the LMS engine's parts and products, every 140-lane target row, the model
+studies, and the test suites, coverage, mutant and formal runs of ``make
+ci``. The 140-lane syntheses of the four tops are of an earlier RTL,
+before the LMS mode hold, the per-tap saturation flags of the tap bank,
+the demapper's digit decode, the phase tracker's integrator limit, the LMS
+products as modules, the 64-QAM constant-modulus stage and the entry
+level, and were not run again. Rows that name an earlier revision were not
+run again.
 
 Throughput, latency and accuracy
 --------------------------------
@@ -39,7 +35,7 @@ Throughput, latency and accuracy
      - 2-sps: 9,951 beats in the 9,951 cycles after the pipeline filled;
        low-CSPR: 9,939 beats in 9,939 cycles; no bubble; compensated
        builds with compensator bank swaps and forced mode changes added
-       (11 and 12 mode changes, 5 guard slips): no bubble in either
+       (11 and 10 mode changes, 4 and 5 guard slips): no bubble in either
      - one block per clock, no bubble
      - ``make targets`` (``target_140``, ``target_lowcspr_140``,
        ``cdc_target_140``, ``cdc_target_lowcspr_140``)
@@ -71,7 +67,7 @@ Throughput, latency and accuracy
        link, against the bit-exact model of the build without it on the
        same codes, registers and taps
      - 2-sps: -0.001 dB with the taps frozen, -0.003 dB adapting;
-       low-CSPR: -0.002 dB and -0.009 dB (0.033 dB frozen in the 2-sps
+       low-CSPR: -0.002 dB and -0.008 dB (0.033 dB frozen in the 2-sps
        build before the phase tracker's integrator limit)
      - within 0.05 dB
      - ``make targets`` (``test_compensator_cost``)
@@ -79,7 +75,7 @@ Throughput, latency and accuracy
        (16-QAM, 10 dB CSPR, 20 dB SNR, roll-off 0.1)
      - 21.6 dB with the intensity detected at 4 samples per symbol in
        30.8 GHz, 14.2 dB with the ADC's 28 GHz band and ideal
-       interpolation, 12.0 dB at 2 samples per symbol, 11.6 dB with the 63
+       interpolation, 12.0 dB at 2 samples per symbol, 11.7 dB with the 63
        Hilbert taps, 12.7 dB for the low-CSPR receiver with its half-band
        filters and 63 Hilbert taps (9.8 dB at 6 dB CSPR)
      - none
@@ -118,11 +114,11 @@ LMS convergence and start-up
        running ``K`` with the LMS frozen, swapped in at the link's random
        sampling phase, on the reference links
      - 2-sps: from -10.67 dB, in decision-directed mode from the swap,
-       within 1 dB after 700 symbols and -11.09 dB over the ten blocks to
-       symbol 30,000, 0.22 dB above the -11.31 dB held from the
-       least-squares taps; low-CSPR: from -7.14 dB, decision-directed after
-       51 blocks, within 1 dB after 5,250 symbols and -8.96 dB over the ten
-       blocks to symbol 30,000, 0.74 dB above -9.70 dB. At another sampling
+       within 1 dB after 700 symbols and -11.08 dB over the ten blocks to
+       symbol 30,000, 0.23 dB above the -11.31 dB held from the
+       least-squares taps; low-CSPR: from -6.79 dB, decision-directed after
+       51 blocks, within 1 dB after 5,390 symbols and -9.02 dB over the ten
+       blocks to symbol 30,000, 0.68 dB above -9.70 dB. At another sampling
        phase the low-CSPR build ends 1.42 dB above (known issues)
      - within 1 dB of steady state, output MSE over the 3,000 symbols
        that end at symbol 30,000
@@ -191,7 +187,7 @@ LMS convergence and start-up
      - left by ``K`` after 62 blocks (2-sps) and 69 blocks (low-CSPR), once
        the hold that the return to automatic starts has ended,
        decision-directed again after 606 and 919 blocks, gain 0.66 dB and
-       0.81 dB below the float taps'
+       0.79 dB below the float taps'
      - none (the test allows 1 dB)
      - ``make targets`` (``lms_target_140``, ``lms_target_lowcspr_140``)
    * - LMS at k = 6 and k = 16 from the floating-point taps, 320 blocks
@@ -200,9 +196,9 @@ LMS convergence and start-up
        0.89 dB (radius-directed) and 1.45 dB (decision-directed, which
        fails, see known issues) at k = 6,
        0.56 dB and 0.05 dB at k = 16; forced radius-directed on a clean
-       link, 140 lanes, at k = 6 and k = 16: 16-QAM +0.51 and +0.21 dB,
-       64-QAM +0.36 and +0.33 dB (2-sps), 16-QAM -0.13 and +0.43 dB,
-       64-QAM -0.04 and +0.35 dB (low-CSPR); no tap saturated
+       link, 140 lanes, at k = 6 and k = 16: 16-QAM +0.69 and +0.21 dB,
+       64-QAM +0.43 and +0.33 dB (2-sps), 16-QAM +0.00 and +0.43 dB,
+       64-QAM +0.01 and +0.36 dB (low-CSPR); no tap saturated
      - none (the tests allow 1 dB over 320 blocks at either end of the k
        range)
      - ``make test`` (``review_140``), ``make targets``
@@ -472,31 +468,36 @@ Synthesis, layout and equivalence
        VOLTERRA=1"``
    * - layout of the whole 14-lane top, slow (WC) and fast (BC) corners,
        400 MHz
-     - 2-sps, RTL of the last sign-off, hold margin 40 ps: 506,761 cells from synthesis
-       (645,373 after layout without fill and tap cells), every net routed,
-       no routing violation, setup +40.9 ps and hold +102.0 ps at WC, setup
-       +763.1 ps and hold +24.4 ps at BC. Low-CSPR, RTL of the last sign-off, the same
-       margin: 634,850 cells (814,571), every net routed, no violation,
-       +15.0 ps and +105.5 ps at WC, +776.7 ps and +26.3 ps at BC
+     - Present RTL, hold margin 40 ps. 2-sps: 507,189 cells from synthesis
+       (640,644 after layout without fill and tap cells), every net routed,
+       no routing violation, setup +148.0 ps and hold +96.3 ps at WC, setup
+       +846.7 ps and hold +24.1 ps at BC, 40 minutes on four threads beside
+       the low-CSPR layout. Low-CSPR: 639,078 cells (821,485), every net
+       routed, no violation, +85.9 ps and +91.5 ps at WC, +825.0 ps and
+       +20.0 ps at BC, 39 minutes
      - every net routed, no routing violation, no negative slack
      - ``make pnr``, with ``BUILD_VARIANT=lowcspr`` for the second build
    * - layout of the whole compensated 14-lane tops, the same config and
        SDC, with the hold margin of 40 ps
-     - 2-sps, RTL of the last sign-off: 855,740 cells from synthesis (1,099,117 after
+     - Present RTL. 2-sps: 859,570 cells from synthesis (1,139,340 after
        layout without fill and tap cells), every net routed, no routing
-       violation, setup +33.2 ps and hold +74.9 ps at WC, setup +764.5 ps
-       and hold +9.7 ps at BC. Low-CSPR, RTL of the last sign-off: 988,216 cells from
-       synthesis (1,292,008 after layout without fill cells), every net
-       routed, no violation, +40.1 ps and +65.9 ps at WC, +752.5 ps and
-       +7.9 ps at BC
+       violation, setup +5.2 ps and hold +69.1 ps at WC, setup +775.8 ps
+       and hold +12.5 ps at BC, 22 minutes on six threads. Low-CSPR:
+       991,922 cells from synthesis (1,285,805), every net routed, no
+       violation, +55.6 ps and +53.2 ps at WC, +811.1 ps and +7.9 ps at BC,
+       19 minutes, on the second attempt, with setup repaired to 20 ps
+       (``SETUP_SLACK_MARGIN``). The first attempt, without that setting,
+       missed setup at WC by 6.3 ps on one path from the APB input
+       ``i_pstrb`` into a shadow register through 51 hold buffers. The
+       other three tops were laid out before the setting went in
      - every net routed, no routing violation, no negative slack
      - ``make pnr BUILD_VARIANT=2sps_cdc``, ``lowcspr_cdc``
    * - equivalence of the routed 14-lane netlist with its synthesized
        netlist
-     - proved for all four builds on the RTL of the last sign-off, each on the layout
-       in the rows above: 2-sps 126,796 points (20 s), low-CSPR 168,234
-       (24 s), compensated 2-sps 227,724 (19 s) and compensated low-CSPR
-       269,148 (34 s)
+     - proved for all four builds on the present RTL, each on the layout
+       in the rows above: 2-sps 128,022 points (23 s), low-CSPR 169,472
+       (40 s), compensated 2-sps 228,958 (28 s) and compensated low-CSPR
+       (second attempt) in 25 s
      - proved
      - ``make equiv EQ_JOBS=layout`` with each ``BUILD_VARIANT``
    * - equivalence of the synthesized 14-lane netlist with its RTL
@@ -539,13 +540,14 @@ Synthesis, layout and equivalence
      - ``make equiv-units EQ_UNITS_JOBS=units`` with ``EQ_UNITS_ONLY`` set
        to the LMS parts and each ``BUILD_VARIANT``
    * - a synthesized 14-lane netlist in simulation
-     - 2-sps: the equalizer suite's latency test passes. Low-CSPR: the
-       low-CSPR suite's latency test passes. Compensated 2-sps: the unit
-       bank and 80 km link test passes, 810 blocks at the compensator's
-       ports and 808 beats equal to the model. Compensated low-CSPR: the
-       same test passes, 818 blocks and 816 beats equal to the model.
+     - Present RTL. 2-sps (518,380 cells): the equalizer suite's latency
+       test passes. Low-CSPR (649,955 cells): the low-CSPR suite's latency
+       test passes. Compensated 2-sps (849,013 cells): the unit bank and
+       80 km link test passes, 810 blocks at the compensator's ports and
+       808 beats equal to the model. Compensated low-CSPR (983,697 cells):
+       the same test passes, 818 blocks and 816 beats equal to the model.
        Started from unknown state, each netlist leaves 16 reset cycles with
-       every control output known. All four netlists are of the RTL of the
-       last sign-off (the compensated tests took 653 s and 683 s of simulation)
+       every control output known. The tests took 132 s, 252 s, 613 s and
+       674 s of simulation
      - one top-level test, control outputs known after reset
      - ``make gatesim`` with each ``BUILD_VARIANT``
