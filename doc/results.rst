@@ -531,11 +531,16 @@ Synthesis, layout and equivalence
      - ``make equiv-open`` (not in ``make ci``)
    * - equivalence of the LMS parts with every product kept as a module,
        present RTL, 14 lanes
-     - the engine, mode switch, rings, guard, gradient, power and error
-       part proved in all four builds with their products as boxes (the
-       gradient in 365 s, 113 s, 144 s and 60 s, the rings in 113 s on a
-       second attempt, 70 s, 53 s and 30 s); the product modules
-       themselves, the glue and the flat jobs were not run
+     - the engine, mode switch (with the entry level's product as a box),
+       rings, guard, gradient, power and error part and the top's glue
+       proved in all four builds with their products as boxes (the
+       gradient in 151 s, 93 s, 59 s and 52 s). Of the 173 product modules
+       of each build 126, 124, 124 and 47 proved, the entry level's
+       product in each, from the unit jobs with the clock taken out by
+       hand, before the unit script named no clock for a unit without one.
+       Not run: 46 to 50 of the gradient's 50 scaling products (200 to
+       345 s each), the guard's moment products, and 75 more modules of
+       the compensated low-CSPR build. The flat jobs were not run
      - proved
      - ``make equiv-units EQ_UNITS_JOBS=units`` with ``EQ_UNITS_ONLY`` set
        to the LMS parts and each ``BUILD_VARIANT``
