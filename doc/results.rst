@@ -206,11 +206,12 @@ LMS convergence and start-up
        links, 4,000 blocks at 140 lanes, k = 10
      - every start reaches decision-directed mode and none settles in a
        collapsed gain or the false state; the starts from a gain of 0.35 to
-       1.7, from random taps at -3 to -7 dB, a T/4 delay and the false
-       state end within 0.5 dB of gain and 1 dB of MSE of the float taps;
-       seven rows miss by up to 0.8 dB (reset taps, a start 10 dB above,
-       a 3T/8 delay, forced radius-directed mode at k = 10 on the 2-sps
-       link, whose taps frozen already rise 0.72 dB over the same blocks).
+       1.7, from random taps at -3 to -7 dB, a T/4 delay, the 2-sps 3T/8
+       delay and the false state end within 0.5 dB of gain and 1 dB of MSE
+       of the float taps; six rows miss by up to 0.7 dB (the reset taps, a
+       start 10 dB above, the low-CSPR 3T/8 delay, and forced
+       radius-directed mode at k = 10 on the 2-sps link, whose taps frozen
+       already rise 0.72 dB over the same blocks).
        64-QAM on three links: the float taps and the preloads of the 2-sps
        links pass; the low-CSPR preload ends 3.5 dB high, and the starts
        from reset and from the false state end in decision-directed mode
