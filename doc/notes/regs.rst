@@ -533,9 +533,11 @@ The sources of ``IRQ_STATUS`` are, bit by bit: ``i_lost_valid``, ``i_drop``,
 ``i_slip``, ``i_snap_done`` while ``SNAP_BUSY`` is set, ``i_tap_sat``,
 ``i_mode_change``, an ignored APPLY, ``i_cdc_sat`` and ``i_kernel_sat``.
 Each source input is the unit's output port in the same cycle, with no
-register between them: ``i_tap_sat`` and ``i_kernel_sat`` are ``o_tap_sat``
-and ``o_kernel_sat`` of the tap bank, ``i_cdc_sat`` is ``o_sat`` of the
-compensator, and the others are the ports of the counter table above. Bit
+register between them: ``i_tap_sat``, ``i_kernel_sat`` and ``i_snap_done``
+are ``o_tap_sat``, ``o_kernel_sat`` and ``o_snap_done`` of the tap bank,
+``i_cdc_sat`` is ``o_sat`` of the compensator, and ``i_lost_valid``,
+``i_drop``, ``i_slip`` and ``i_mode_change`` are the ports of the counter
+table above. The ignored APPLY is formed in the register file. Bit
 7 is masked out of ``IRQ_STATUS`` and ``IRQ_ENABLE`` when ``CDC = 0`` and bit
 8 when ``VOLTERRA = 0``, so they can never be set there. Each byte of the
 written data acts only with its strobe. At the edge that ends cycle ``c`` each bit becomes
