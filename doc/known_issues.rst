@@ -217,9 +217,12 @@ Timing and equivalence
   after 21 (2-sps) and 17 minutes (low-CSPR), when the 10 GB budget ran
   out. It was not run on the low-CSPR build.
 * The LMS parts (engine, mode switch, rings, guard, gradient, power and
-  error part) are proved in all four builds with their products as boxes
-  (``make equiv-units``), but the 180 or so product modules themselves,
-  the glue and the flat jobs were not run on the present RTL. The
+  error part) and the top's glue are proved in all four builds with their
+  products as boxes (``make equiv-units``). Of the 173 product modules of
+  each build, 126, 124, 124 and 47 are proved on the present RTL. Not run
+  there: 46 to 50 of the gradient's 50 scaling products in each build, the
+  guard's moment products, 75 more modules of the compensated low-CSPR
+  build, and the flat jobs. The
   open-tool proof that the ring error change left the rings bit for bit
   the same had no answer after 1,647 s, and that of the mode switch's
   refactor at 140 lanes after 1,200 s (the 14-lane ones and those of the
